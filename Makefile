@@ -1,0 +1,54 @@
+# Raipur-ATTN build, lint and test entry points.
+
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+JOBS      ?= $(shell nproc)
+
+RTL_F    := rtl/rpa.f
+SIM_F    := rtl/rpa_sim.f
+MACRO_F  := rtl/rpa_macros.f
+LINT_VLT := rtl/lint.vlt
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
+  --x-assign unique --x-initial unique -Wno-fatal \
+  -CFLAGS "-O1 -std=c++17" -O2
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+
+.PHONY: all lint elab test unit-test top-test formal clean
+
+all: lint elab test
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -F $(RTL_F) --top-module rpa_top
+	$(VERILATOR) --lint-only -Wall -DRPA_MACROS $(LINT_VLT) -F $(RTL_F) -F $(MACRO_F) --top-module rpa_top
+	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -F $(SIM_F) --top-module rpa_top
+	$(SLANG) -q -F $(RTL_F) --top rpa_top
+	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) --top rpa_top
+	$(SLANG) -q -F $(SIM_F) --top rpa_top
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# TESTS
+FORMAL_TESTS :=
+
+-include dv/model/model.mk
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/tb/tb.mk
+-include dv/formal/formal.mk
+
+unit-test: $(UNIT_TESTS)
+top-test: $(TOP_TESTS)
+test: unit-test top-test
+formal: $(FORMAL_TESTS)
+
+clean:
+	rm -rf $(BUILD)

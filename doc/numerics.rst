@@ -1,0 +1,250 @@
+Raipur-ATTN numerics specification
+==================================
+
+Every value that the engine writes is defined here bit by bit. The RTL and
+the reference model are both written from this document, and they must agree
+on every bit of every output, NaN flags included.
+
+Keys and values stay in their stored format until they meet a multiplier.
+Every dot product is summed as an exact fixed-point integer after the
+products are aligned to the largest one, and only the alignment truncates.
+Softmax works in base 2 with an integer running maximum, so each rescale is an
+exact power of two and is folded into the next rounding.
+
+Notation
+--------
+
+- FP32 and BF16 are the IEEE 754 binary32 and the bfloat16 formats.
+- ``floor`` rounds toward minus infinity. ``>>`` on a non-negative integer
+  drops the bits shifted out.
+- RNE is round to nearest, ties to even.
+- Every NaN that the engine produces is the canonical quiet NaN, 0x7FC0_0000
+  in FP32 and 0x7FC0 in BF16. NaN inputs of any payload are accepted.
+
+FP32 results
+------------
+
+Every FP32 result is the exact value of its operation rounded once by RNE to
+FP32 with gradual underflow: results below 2^-126 in magnitude are rounded to
+the subnormal grid of 2^-149, and results of magnitude 2^128 or more after
+rounding become infinities of the same sign. An exact result of zero is +0,
+whatever the signs of the operands. FP32 inputs are taken at their IEEE value,
+subnormals included. Infinity and NaN follow IEEE 754: NaN in gives NaN out,
+infinity times zero and infinity minus infinity give NaN, and infinity
+otherwise survives with its sign.
+
+This rule defines the three FP32 operations used below:
+
+- ``mul(a, b)``, the product;
+- ``scale_add(a, ka, b, kb)``, the value ``a * 2^-ka + b * 2^-kb`` for integers
+  ``ka, kb`` from 0 to 511;
+- ``recip(a)``, the value ``1 / a``, so recip of zero is infinity and recip
+  of infinity is zero.
+
+Input decoding
+--------------
+
+Each BF16 or FP8 element decodes to a sign s, an 8-bit integer significand
+M and an exponent E, with value ``(-1)^s * M * 2^E``, or to a special value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - encoding
+     - M
+     - E
+   * - BF16, exponent field f = 0
+     - subnormal or zero
+     - fraction t (7 bits)
+     - -133
+   * - BF16, 1 <= f <= 254
+     - normal
+     - 128 + t
+     - f - 134
+   * - BF16, f = 255
+     - infinity if t = 0, else NaN
+     -
+     -
+   * - FP8 E4M3, f = 0
+     - subnormal or zero
+     - 16 t (t is 3 bits)
+     - -13
+   * - FP8 E4M3, 1 <= f <= 15 and not NaN
+     - normal
+     - 16 (8 + t)
+     - f - 14
+   * - FP8 E4M3, f = 15 and t = 7
+     - NaN (either sign)
+     -
+     -
+
+FP8 E4M3 has no infinity.
+
+Products
+--------
+
+A lane product of two decoded elements a and b has sign ``s_a xor s_b``,
+significand ``M_a * M_b`` (16 bits) and exponent ``E_a + E_b``. If either is
+NaN, or one is infinity and the other has M = 0, the product is NaN. If
+either is infinity otherwise, the product is an infinity with the product's
+sign. A product with a zero significand is zero.
+
+Aligned sum
+-----------
+
+An aligned sum of n lanes with fraction width F turns lane products
+(s_i, M_i, E_i) into one FP32 value.
+
+1. Let ``Emax`` be the largest E_i over the lanes that are finite with
+   M_i not zero. If there is none, the finite part is zero.
+2. Each such lane gives ``A_i = (M_i << F) >> (Emax - E_i)``, an exact
+   integer that drops the bits shifted out (a shift of the lane width plus F
+   or more gives 0).
+3. ``S`` is the exact signed sum of ``(-1)^s_i * A_i``, and the finite part
+   is ``S * 2^(Emax - F)``.
+4. If any lane is NaN, or lanes hold both plus and minus infinity, the sum is
+   NaN. Otherwise if a lane holds an infinity, the sum is that infinity.
+   Otherwise it is the finite part rounded to FP32.
+
+The truncation in step 2 is the only loss before the single rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - use
+     - lanes
+     - lane significand
+     - F
+   * - score dot product
+     - d
+     - 16 bits (query BF16 times key)
+     - 8
+   * - page sum of probabilities
+     - 16 tokens
+     - 16 bits (probability)
+     - 4
+   * - value partial sum
+     - 16 tokens
+     - 24 bits (probability times value)
+     - 4
+
+Scores
+------
+
+The job constant is ``C = mul(K_SCALE, c_d)``, where ``c_64`` is 0x3E38_AA3B
+and ``c_128`` is 0x3E02_93EE (log2(e) / sqrt(d) rounded to FP32).
+
+For each head h and attended token t, the raw score is the aligned sum over
+j = 0 to d - 1 of the products of query element q[h][j] (BF16) and key
+element k[t][j], and the score is ``s = mul(raw, C)``. The score of a token
+that is not attended is minus infinity, whatever its key holds.
+
+Softmax
+-------
+
+Each head h keeps an empty bit, a poison bit, an integer running maximum m
+and an FP32 running sum l. At job start every head is empty and not
+poisoned. A page is processed for every head, one page at a time in token
+order, as follows.
+
+1. Poison. A score that is NaN or plus infinity sets the head's poison bit
+   and is then treated as minus infinity for the rest of these steps.
+2. Page maximum. ``Mp`` is the largest score of the page (minus and plus zero
+   are equal). If ``Mp`` is minus infinity, the page leaves m, l and the
+   empty bit unchanged, its probabilities are all zero, and its shift is 0
+   and it is not fresh.
+3. Running maximum. ``c = ceil(Mp)``, saturated to -32768 to 32767. If the
+   head is empty, the page is fresh, ``m' = c`` and the shift is 0.
+   Otherwise ``m' = max(m, c)`` and the shift is ``min(m' - m, 511)``. The
+   empty bit is cleared and m becomes ``m'``.
+4. Probabilities. A token with score minus infinity has probability exactly
+   zero. For any other score s, ``X = floor(s * 2^16) - m' * 2^16``, computed
+   exactly; X above 0 is set to 0. If ``X < -255 * 2^16`` the probability is
+   exactly zero. Otherwise ``n = floor(X / 2^16)`` (from -255 to 0),
+   ``f = X - n * 2^16`` (16 bits), ``j = f >> 10`` and ``r = f mod 1024``,
+   and
+
+   - ``T[j] = round(2^(j / 64) * 2^23)`` for j = 0 to 63, rounded half away
+     from zero;
+   - ``Q = 2^24 + ((r * 45426) >> 8) + ((r * r * 15743) >> 24)``;
+   - ``P = min((T[j] * Q) >> 32, 65535)``.
+
+   The probability is ``P * 2^(n - 15)``, a 16-bit significand and an
+   exponent from -270 to -15.
+5. Page sum. ``sum`` is the aligned sum of the page's 16 probabilities as
+   lanes (sign 0, M = P, E = n - 15; zero probabilities are zero lanes).
+6. Running sum. ``l = sum`` if the page is fresh, otherwise
+   ``l = scale_add(l, shift, sum, 0)``.
+
+At job end a head that is still empty has m = minus infinity and l = 0. A
+poisoned head has m = l = NaN, and its outputs are NaN. Otherwise m is the
+FP32 value of the integer m and l is the running sum.
+
+Value accumulation
+------------------
+
+Each head h keeps d FP32 accumulators ``acc[h][j]``. For every page and every
+element j, the value partial ``y`` is the aligned sum over the page's 16
+tokens of the lanes ``p_t * v[t][j]``: a token with probability zero is a zero
+lane, whatever its value holds (NaN and infinity included), and any other
+token gives the product of the probability (sign 0, M = P, E = n - 15) and the
+decoded value element, with the product rule above (a NaN value gives NaN, an
+infinite value an infinity). Then
+
+- ``acc = y`` on the head's fresh page;
+- ``acc = scale_add(acc, shift, y, 0)`` on every later page;
+- the accumulator is unchanged by pages before the fresh page (their result
+  is not observable).
+
+Partial output
+--------------
+
+For each head h below G:
+
+- empty head: m = minus infinity (0xFF80_0000), l = +0, body +0;
+- poisoned head: m, l and body are NaN;
+- otherwise: m and l as above, and body element ``mul(acc[h][j], V_SCALE)``.
+
+Normalized output
+-----------------
+
+For each head h below G, element j:
+
+- poisoned head: NaN;
+- empty head, or l = +0: +0;
+- otherwise ``w = mul(V_SCALE, recip(l))`` and the output is the exact
+  product ``acc[h][j] * w`` rounded once by RNE to BF16, with gradual
+  underflow to the BF16 subnormals, overflow to infinity, and IEEE rules for
+  infinities and NaN (an exact zero gives +0).
+
+Merge
+-----
+
+A merge job reads partial records i = 0 to ``PART_COUNT - 1``. For each head
+h below G, with m_i and l_i taken from record i:
+
+1. The merged head is poisoned if any m_i or l_i is NaN.
+2. Record i contributes to the head if m_i and l_i are not NaN and l_i is not
+   zero. Its integer maximum is ``c_i = ceil(m_i)`` saturated to -32768 to
+   32767 (minus infinity gives -32768 and plus infinity 32767).
+3. ``M = max(c_i)`` over the contributing records, and record i's shift is
+   ``k_i = min(M - c_i, 511)``.
+4. In index order, the first contributing record sets ``L = scale_add(0, 0,
+   l_i, k_i)`` and ``acc[j] = scale_add(0, 0, body_i[j], k_i)``. Each later
+   one sets ``L = scale_add(L, 0, l_i, k_i)`` and
+   ``acc[j] = scale_add(acc[j], 0, body_i[j], k_i)``.
+5. The output follows the normalized output rule with ``w = recip(L)`` (no
+   value scale): NaN if poisoned, +0 if no record contributes, otherwise
+   ``acc[j] * w`` rounded to BF16.
+
+A record that does not contribute is ignored, body and all.
+
+Accuracy
+--------
+
+The truncations of the aligned sums, the 16-bit probabilities and the FP32
+roundings keep at least 99.9% of output elements within 2 BF16 ulp of a
+float64 attention computed on the same decoded inputs, and none beyond 4 ulp,
+for inputs that are finite and for which the float64 output is not lost to
+cancellation below the FP32 accumulation error.

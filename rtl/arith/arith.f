@@ -1,0 +1,4 @@
+rpa_fp32_round.sv
+rpa_align_sum.sv
+rpa_fp32_mul.sv
+rpa_fp32_scale_add.sv

@@ -1,0 +1,1 @@
+rpa_kv_reader.sv

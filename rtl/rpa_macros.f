@@ -1,0 +1,1 @@
+macros/fakeregfile_128x64.sv

@@ -1,0 +1,2 @@
+-F rpa.f
+-F rpa_chk.f
