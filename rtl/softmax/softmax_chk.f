@@ -1,0 +1,1 @@
+rpa_softmax_chk.sv

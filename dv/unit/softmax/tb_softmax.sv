@@ -1,0 +1,825 @@
+module tb_softmax;
+  import rpa_pkg::*;
+
+  // REFERENCE MODEL
+  import "DPI-C" function void rpa_dpi_softmax_page(
+    inout bit empty,
+    inout bit poison,
+    inout int runmax,
+    inout int unsigned sum,
+    input bit [511:0] scores,
+    output bit [399:0] probs,
+    output int unsigned shift,
+    output bit fresh
+  );
+  import "DPI-C" function int unsigned softmax_tb_fp32(input real value);
+  import "DPI-C" function int unsigned softmax_tb_exp2_entry(input int unsigned index);
+
+  localparam int unsigned ProbBits = 25;
+  localparam int unsigned CycleLimit = 3000000;
+  localparam int unsigned ReportLimit = 20;
+  localparam int unsigned RandomJobs = 120;
+  localparam int unsigned ThroughputPages = 40;
+  localparam fp32_t PosInf = Fp32PosInf;
+  localparam fp32_t NegInf = Fp32NegInf;
+
+  typedef enum int unsigned {
+    PATTERN_RANDOM,
+    PATTERN_RISING,
+    PATTERN_FALLING,
+    PATTERN_OUTLIER,
+    PATTERN_SPECIAL,
+    PATTERN_EXTREME,
+    PATTERN_BOUNDARY,
+    PATTERN_TINY,
+    PATTERN_NEAR_INTEGER,
+    PATTERN_MASKED,
+    PATTERN_COUNT
+  } pattern_e;
+
+  typedef enum int unsigned {
+    READY_FAST,
+    READY_RANDOM,
+    READY_SLOW
+  } ready_mode_e;
+
+  typedef struct {
+    mark_e mark;
+    tag_t  tag;
+    head_t head;
+    row_t  token;
+    logic  pair;
+    logic  last;
+    fp32_t score0;
+    fp32_t score1;
+    int    gap;
+    int    job;
+  } transfer_t;
+
+  class job_c;
+    int index;
+    tag_t tag;
+    int unsigned heads;
+    bit dim128;
+    mark_e mark;
+    int unsigned pages;
+    bit partial;
+    bit gaps;
+    bit throughput;
+    ready_mode_e tile_mode;
+    ready_mode_e state_mode;
+    fp32_t scores[$];  // (page * NumHeads + head) * PageTokens + token
+    bit [ProbBits-1:0] probs[$];
+    int unsigned shift[$];  // page * NumHeads + head
+    bit fresh[$];
+    bit final_empty[NumHeads];
+    bit final_poison[NumHeads];
+    int final_runmax[NumHeads];
+    int unsigned final_sum[NumHeads];
+  endclass
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int errors;
+
+  rpa_cjob_if compute_job ();
+  rpa_score_if scores ();
+  rpa_ptile_if prob_tiles ();
+  rpa_head_if head_state ();
+
+  rpa_softmax u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .compute_job(compute_job),
+      .scores     (scores),
+      .prob_tiles (prob_tiles),
+      .head_state (head_state)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+    if (cycle > longint'(CycleLimit)) $fatal(1, "WATCHDOG: no completion after %0d cycles", cycle);
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= ReportLimit) $display("[%0d] ERROR %s", cycle, message);
+  endfunction
+
+  // SCORE PATTERNS
+  function automatic real uniform(input real low, input real high);
+    return low + (high - low) * (real'($urandom) / 4294967296.0);
+  endfunction
+
+  function automatic fp32_t fp32_of(input real value);
+    return fp32_t'(softmax_tb_fp32(value));
+  endfunction
+
+  function automatic fp32_t special_score();
+    case ($urandom_range(
+        3
+    ))
+      0: return PosInf;
+      1: return NegInf;
+      2: return {1'($urandom), 8'hFF, 23'($urandom) | 23'h1};
+      default: return Fp32QuietNan;
+    endcase
+  endfunction
+
+  function automatic fp32_t tiny_score();
+    case ($urandom_range(
+        5
+    ))
+      0: return Fp32PosZero;
+      1: return 32'h8000_0000;
+      2: return {1'($urandom), 8'h00, 23'($urandom)};
+      3: return fp32_of(uniform(-1.0, 1.0) * (2.0 ** -$urandom_range(30)));
+      4: return fp32_of(uniform(-0.99, 0.99));
+      default: return fp32_of(-(2.0 ** -16) * $urandom_range(3));
+    endcase
+  endfunction
+
+  function automatic fp32_t near_integer_score();
+    real whole;
+    whole = real'($urandom_range(200)) - 100.0;
+    if ($urandom_range(5) == 0) whole = ($urandom_range(1) == 0) ? 32767.0 : -32768.0;
+    case ($urandom_range(
+        4
+    ))
+      0: return fp32_of(whole);
+      1: return fp32_of(whole + (2.0 ** -$urandom_range(20, 1)));
+      2: return fp32_of(whole - (2.0 ** -$urandom_range(20, 1)));
+      3: return fp32_of(whole + 0.5);
+      default: return fp32_of(whole - 1.0 / 65536.0);
+    endcase
+  endfunction
+
+  // COVERAGE
+  int cover_shift;
+  int cover_shift_limit;
+  int cover_late_fresh;
+  int cover_cutoff;
+  int cover_saturated_prob;
+  int cover_deepest;
+  int cover_poison;
+  int cover_runmax_limit;
+  int cover_backpressure;
+  int cover_reader_gate;
+
+  // Builds a job and its expected results from the reference model, page by page.
+  function automatic job_c build_job(input int index, input int unsigned heads, input bit dim128,
+                                     input int unsigned pages, input mark_e mark,
+                                     input int forced_pattern);
+    job_c job;
+    bit empty[NumHeads];
+    bit poison[NumHeads];
+    int runmax[NumHeads];
+    int unsigned sum[NumHeads];
+    pattern_e pattern[NumHeads];
+    real base[NumHeads];
+    real step[NumHeads];
+    real spread[NumHeads];
+
+    job = new;
+    job.index = index;
+    job.tag = tag_t'(index);
+    job.heads = heads;
+    job.dim128 = dim128;
+    job.pages = pages;
+    job.mark = mark;
+    job.partial = 1'b0;
+    job.gaps = ($urandom_range(2) == 0);
+    job.throughput = 1'b0;
+    job.tile_mode = ready_mode_e'($urandom_range(2));
+    job.state_mode = ready_mode_e'($urandom_range(2));
+
+    for (int head = 0; head < NumHeads; head++) begin
+      empty[head] = 1'b1;
+      poison[head] = 1'b0;
+      runmax[head] = 0;
+      sum[head] = 0;
+      pattern[head] = (forced_pattern >= 0) ? pattern_e'(forced_pattern)
+          : pattern_e'($urandom_range(PATTERN_COUNT - 1));
+      base[head] = uniform(-300.0, 300.0);
+      if ($urandom_range(9) == 0) base[head] = uniform(-33000.0, 33000.0);
+      step[head] = uniform(0.25, 60.0);
+      case ($urandom_range(
+          3
+      ))
+        0: spread[head] = 1.0;
+        1: spread[head] = 12.0;
+        2: spread[head] = 150.0;
+        default: spread[head] = 800.0;
+      endcase
+    end
+
+    for (int page = 0; page < pages; page++) begin
+      int first;
+      int last;
+      first = 0;
+      last  = PageTokens - 1;
+      case ($urandom_range(
+          19
+      ))
+        0, 1: begin
+          first = $urandom_range(PageTokens - 1);
+          last  = $urandom_range(PageTokens - 1, first);
+        end
+        2: begin
+          first = PageTokens;
+          last  = PageTokens - 1;
+        end
+        default: ;
+      endcase
+
+      for (int head = 0; head < NumHeads; head++) begin
+        bit [511:0] page_scores;
+        bit [399:0] page_probs;
+        int unsigned page_shift;
+        bit page_fresh;
+        int outlier;
+        outlier = ($urandom_range(1) == 0) ? $urandom_range(PageTokens - 1) : -1;
+        for (int token = 0; token < PageTokens; token++) begin
+          fp32_t score;
+          real   noise;
+          noise = uniform(-1.0, 1.0);
+          case (pattern[head])
+            PATTERN_RISING: score = fp32_of(base[head] + page * step[head] + 3.0 * noise);
+            PATTERN_FALLING: score = fp32_of(base[head] - page * step[head] + 3.0 * noise);
+            PATTERN_OUTLIER: begin
+              score = fp32_of(base[head] + 2.0 * noise);
+              if (token == outlier) score = fp32_of(base[head] + 200.0);
+            end
+            PATTERN_SPECIAL: begin
+              score = fp32_of(base[head] + spread[head] * noise);
+              if ($urandom_range(15) == 0) score = special_score();
+            end
+            PATTERN_EXTREME: begin
+              score = fp32_of(uniform(-1.0e6, 1.0e6));
+              if ($urandom_range(3) == 0) score = fp32_of(uniform(-1.0e38, 1.0e38));
+            end
+            PATTERN_BOUNDARY: begin
+              if (empty[head]) score = fp32_of(base[head] + spread[head] * noise);
+              else if (token == 0) score = fp32_of(real'(runmax[head]));
+              else
+                score = fp32_of(
+                    real'(runmax[head]) - 255.0 + real'($urandom_range(6 * 65536)) / 65536.0 - 3.0
+                );
+            end
+            PATTERN_TINY: score = tiny_score();
+            PATTERN_NEAR_INTEGER: score = near_integer_score();
+            PATTERN_MASKED: score = ($urandom_range(3) == 0) ? fp32_of(base[head]) : NegInf;
+            default: score = fp32_of(base[head] + spread[head] * noise);
+          endcase
+          if (token < first || token > last || head >= int'(heads)) score = NegInf;
+          page_scores[32*token+:32] = score;
+          job.scores.push_back(score);
+        end
+
+        if (head < int'(heads)) begin
+          rpa_dpi_softmax_page(empty[head], poison[head], runmax[head], sum[head], page_scores,
+                               page_probs, page_shift, page_fresh);
+          if (page_shift == ShiftMax) cover_shift_limit++;
+          else if (page_shift != 0) cover_shift++;
+          if (page_fresh && page > 0) cover_late_fresh++;
+          if (runmax[head] == 32767 || runmax[head] == -32768) cover_runmax_limit++;
+          for (int token = 0; token < PageTokens; token++) begin
+            fp32_t score;
+            bit [ProbBits-1:0] prob;
+            score = page_scores[32*token+:32];
+            prob  = page_probs[ProbBits*token+:ProbBits];
+            if (prob[ProbBits-1] && score[30:23] != 8'hFF) cover_cutoff++;
+            if (!prob[ProbBits-1] && prob[ProbSigWidth-1:0] == '1) cover_saturated_prob++;
+            if (!prob[ProbBits-1] && prob[ProbBits-2-:ProbExpWidth] == '1) cover_deepest++;
+          end
+        end else begin
+          page_probs = '0;
+          for (int token = 0; token < PageTokens; token++)
+          page_probs[ProbBits*token+ProbBits-1] = 1'b1;
+          page_shift = 0;
+          page_fresh = 1'b0;
+        end
+        for (int token = 0; token < PageTokens; token++) begin
+          job.probs.push_back(page_probs[ProbBits*token+:ProbBits]);
+        end
+        job.shift.push_back(page_shift);
+        job.fresh.push_back(page_fresh);
+      end
+    end
+
+    for (int head = 0; head < NumHeads; head++) begin
+      job.final_empty[head]  = (head >= int'(heads)) || empty[head];
+      job.final_poison[head] = (head < int'(heads)) && poison[head];
+      if (job.final_poison[head] && mark == MARK_END) cover_poison++;
+      job.final_runmax[head] = runmax[head];
+      job.final_sum[head] = sum[head];
+    end
+    return job;
+  endfunction
+
+  // JOB LIST
+  job_c jobs[$];
+  transfer_t transfers[$];
+  int unsigned throughput_pages[2];
+
+  function automatic void add_transfers(input job_c job);
+    int pages_sent;
+    pages_sent = job.pages + (job.partial ? 1 : 0);
+    for (int page = 0; page < pages_sent; page++) begin
+      for (int token = 0; token < PageTokens; token++) begin
+        int step;
+        step = job.dim128 ? 1 : 2;
+        if (job.partial && page == int'(job.pages) && token == PageTokens / 2) break;
+        for (int head = 0; head < int'(job.heads); head += step) begin
+          transfer_t item;
+          int slot;
+          slot = (page * NumHeads + head) * PageTokens + token;
+          item.mark = MARK_DATA;
+          item.tag = job.tag;
+          item.head = head_t'(head);
+          item.token = row_t'(token);
+          item.pair = !job.dim128 && (head + 1 < int'(job.heads));
+          item.last = (token == PageTokens - 1) && (head + step >= int'(job.heads));
+          if (page < int'(job.pages)) begin
+            item.score0 = job.scores[slot];
+            item.score1 = item.pair ? job.scores[slot+PageTokens] : fp32_t'($urandom);
+          end else begin
+            item.score0 = fp32_of(uniform(-50.0, 50.0));
+            item.score1 = special_score();
+          end
+          item.gap = (job.gaps && $urandom_range(3) == 0) ? $urandom_range(5, 1) : 0;
+          item.job = job.index;
+          transfers.push_back(item);
+        end
+      end
+    end
+    begin
+      transfer_t marker;
+      marker.mark = job.mark;
+      marker.tag = job.tag;
+      marker.head = head_t'($urandom);
+      marker.token = row_t'($urandom);
+      marker.pair = 1'($urandom);
+      marker.last = 1'($urandom);
+      marker.score0 = fp32_t'($urandom);
+      marker.score1 = fp32_t'($urandom);
+      marker.gap = job.gaps ? $urandom_range(3) : 0;
+      marker.job = job.index;
+      transfers.push_back(marker);
+    end
+  endfunction
+
+  function automatic void add_job(input job_c job);
+    jobs.push_back(job);
+    add_transfers(job);
+  endfunction
+
+  initial begin
+    job_c job;
+
+    // Every head count at both pairings, one pattern at a time
+    for (int heads = 1; heads <= NumHeads; heads++) begin
+      for (int dim128 = 0; dim128 < 2; dim128++) begin
+        job = build_job(
+            jobs.size(),
+            heads,
+            dim128[0],
+            $urandom_range(
+                6, 2
+            ),
+            MARK_END,
+            (heads * 2 + dim128) % PATTERN_COUNT
+        );
+        add_job(job);
+      end
+    end
+
+    // Patterns that need many pages to show their effect
+    for (int pattern = 0; pattern < PATTERN_COUNT; pattern++) begin
+      job =
+          build_job(jobs.size(), $urandom_range(NumHeads, 1), 1'($urandom), 12, MARK_END, pattern);
+      add_job(job);
+    end
+
+    // Empty jobs and aborts
+    job = build_job(jobs.size(), 3, 1'b0, 0, MARK_END, -1);
+    add_job(job);
+    job = build_job(jobs.size(), 8, 1'b1, 0, MARK_ABORT, -1);
+    add_job(job);
+    job = build_job(jobs.size(), 5, 1'b0, 3, MARK_ABORT, -1);
+    add_job(job);
+    job = build_job(jobs.size(), 6, 1'b0, 2, MARK_ABORT, -1);
+    job.partial = 1'b1;
+    add_job(job);
+
+    // Sustained rate at G = 8 with no backpressure
+    for (int dim128 = 0; dim128 < 2; dim128++) begin
+      job = build_job(jobs.size(), NumHeads, dim128[0], ThroughputPages, MARK_END, PATTERN_RANDOM);
+      job.gaps = 1'b0;
+      job.throughput = 1'b1;
+      job.tile_mode = READY_FAST;
+      job.state_mode = READY_FAST;
+      add_job(job);
+    end
+
+    for (int count = 0; count < RandomJobs; count++) begin
+      job = build_job(
+          jobs.size(),
+          $urandom_range(
+              NumHeads, 1
+          ),
+          1'($urandom),
+          $urandom_range(
+              10
+          ),
+          ($urandom_range(
+              9
+          ) == 0) ? MARK_ABORT : MARK_END,
+          -1
+      );
+      add_job(job);
+    end
+  end
+
+  // SCORE SOURCE
+  // The next job's transfers are offered as soon as the previous marker is
+  // taken, while the compute job link may still show the old job.
+  int gap_left;
+  bit source_loaded;
+  int unsigned transfers_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scores.valid <= 1'b0;
+      source_loaded = 1'b0;
+      gap_left = 0;
+    end else begin
+      if (scores.valid && scores.ready) begin
+        void'(transfers.pop_front());
+        transfers_taken++;
+        source_loaded = 1'b0;
+        if (transfers.size() != 0) gap_left = transfers[0].gap;
+      end
+      if (!source_loaded) begin
+        scores.valid <= 1'b0;
+        if (gap_left > 0) begin
+          gap_left--;
+        end else if (transfers.size() != 0) begin
+          scores.valid  <= 1'b1;
+          scores.mark   <= transfers[0].mark;
+          scores.tag    <= transfers[0].tag;
+          scores.head   <= transfers[0].head;
+          scores.token  <= transfers[0].token;
+          scores.pair   <= transfers[0].pair;
+          scores.last   <= transfers[0].last;
+          scores.score0 <= transfers[0].score0;
+          scores.score1 <= transfers[0].score1;
+          source_loaded = 1'b1;
+        end
+      end
+    end
+  end
+
+  // COMPUTE JOB LINK
+  int current;
+  bit tile_marker_seen;
+  bit state_seen;
+  bit all_done;
+
+  initial begin
+    desc_t desc;
+    current = -1;
+    all_done = 1'b0;
+    compute_job.active = 1'b0;
+    compute_job.tag = '0;
+    compute_job.desc = '0;
+    wait (rst_n);
+    wait (jobs.size() != 0);
+    for (int index = 0; index < jobs.size(); index++) begin
+      repeat ($urandom_range(3, 1)) @(posedge clk);
+      desc = '0;
+      desc.heads = 4'(jobs[index].heads);
+      desc.dim128 = jobs[index].dim128;
+      desc.fmt = FMT_FP8;
+      tile_marker_seen = 1'b0;
+      state_seen = 1'b0;
+      current = index;
+      compute_job.tag <= jobs[index].tag;
+      compute_job.desc <= desc;
+      compute_job.active <= 1'b1;
+      @(posedge clk);
+      while (!(tile_marker_seen && state_seen)) @(posedge clk);
+      repeat ($urandom_range(4)) @(posedge clk);
+      compute_job.active <= 1'b0;
+    end
+    @(posedge clk);
+    all_done = 1'b1;
+  end
+
+  // THROUGHPUT
+  longint unsigned first_take[2];
+  longint unsigned last_take[2];
+  int unsigned data_taken[2];
+  longint unsigned last_handoff[2];
+  longint unsigned widest_gap[2];
+
+  always @(posedge clk) begin
+    if (rst_n && current >= 0 && jobs[current].throughput) begin
+      int lane;
+      lane = int'(jobs[current].dim128);
+      if (scores.valid && scores.ready && scores.mark == MARK_DATA) begin
+        if (data_taken[lane] == 0) first_take[lane] = cycle;
+        last_take[lane] = cycle;
+        data_taken[lane]++;
+      end
+      if (prob_tiles.valid && prob_tiles.ready && prob_tiles.mark == MARK_DATA) begin
+        if (throughput_pages[lane] >= 2 && cycle - last_handoff[lane] > widest_gap[lane]) begin
+          widest_gap[lane] = cycle - last_handoff[lane];
+        end
+        last_handoff[lane] = cycle;
+        throughput_pages[lane]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && scores.valid && !scores.ready && scores.mark == MARK_DATA && u_dut.job_match) begin
+      cover_backpressure++;
+      if (!u_dut.filled[u_dut.write_bank]) cover_reader_gate++;
+    end
+  end
+
+  // P TILE SINK
+  bit [ProbBits-1:0] tile_memory[2][NumHeads][PageTokens];
+  bit tile_written[2][NumHeads][PageTokens];
+  bit tile_owned[2];
+  int tile_delay;
+  int unsigned tile_page;
+  int unsigned pages_checked;
+  int unsigned probs_checked;
+
+  function automatic int ready_delay(input ready_mode_e mode);
+    case (mode)
+      READY_FAST: return 0;
+      READY_RANDOM: return $urandom_range(6);
+      default: return ($urandom_range(1) == 0) ? $urandom_range(4) : $urandom_range(150, 30);
+    endcase
+  endfunction
+
+  assign prob_tiles.ready = prob_tiles.valid && tile_delay == 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tile_delay <= 0;
+      tile_owned = '{default: 0};
+      tile_page  = 0;
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        for (int head = 0; head < NumHeads; head++) begin
+          for (int token = 0; token < PageTokens; token++) tile_written[buffer][head][token] = 1'b0;
+        end
+      end
+    end else begin
+      if (prob_tiles.we) begin
+        int heads_written;
+        heads_written = prob_tiles.wpair ? 2 : 1;
+        if (tile_owned[prob_tiles.wbuf])
+          fail($sformatf("write into owned buffer %0d", prob_tiles.wbuf));
+        for (int offset = 0; offset < heads_written; offset++) begin
+          int head;
+          head = int'(prob_tiles.whead) + offset;
+          if (tile_written[prob_tiles.wbuf][head][prob_tiles.wtoken]) begin
+            fail($sformatf(
+                 "second write of buffer %0d head %0d token %0d",
+                 prob_tiles.wbuf,
+                 head,
+                 prob_tiles.wtoken
+                 ));
+          end
+          tile_written[prob_tiles.wbuf][head][prob_tiles.wtoken] = 1'b1;
+          tile_memory[prob_tiles.wbuf][head][prob_tiles.wtoken] =
+              (offset == 0) ? prob_tiles.wprob0 : prob_tiles.wprob1;
+        end
+      end
+
+      if (prob_tiles.valid && prob_tiles.mark == MARK_DATA) tile_owned[prob_tiles.buffer] = 1'b1;
+
+      if (prob_tiles.valid && prob_tiles.ready) begin
+        job_c job;
+        job = jobs[current];
+        if (prob_tiles.tag != job.tag) fail("P tile tag");
+        if (prob_tiles.mark == MARK_DATA) begin
+          int buffer;
+          buffer = int'(prob_tiles.buffer);
+          if (tile_page >= job.pages) begin
+            fail($sformatf("job %0d: extra page item", current));
+          end else begin
+            for (int head = 0; head < NumHeads; head++) begin
+              int slot;
+              slot = tile_page * NumHeads + head;
+              if (prob_tiles.shift[head] != shift_t'(job.shift[slot])
+                  || prob_tiles.fresh[head] != job.fresh[slot]) begin
+                fail($sformatf(
+                     "job %0d page %0d head %0d: shift %0d fresh %0d, expected %0d %0d",
+                     current,
+                     tile_page,
+                     head,
+                     prob_tiles.shift[head],
+                     prob_tiles.fresh[head],
+                     job.shift[slot],
+                     job.fresh[slot]
+                     ));
+              end
+              for (int token = 0; token < PageTokens; token++) begin
+                bit [ProbBits-1:0] expected;
+                expected = job.probs[slot*PageTokens+token];
+                if (head >= int'(job.heads)) begin
+                  if (tile_written[buffer][head][token]) fail("write to a head beyond G");
+                end else if (!tile_written[buffer][head][token]) begin
+                  fail($sformatf(
+                       "job %0d page %0d head %0d token %0d: not written",
+                       current,
+                       tile_page,
+                       head,
+                       token
+                       ));
+                end else if (tile_memory[buffer][head][token] != expected) begin
+                  fail($sformatf(
+                       "job %0d page %0d head %0d token %0d: prob %07h, expected %07h",
+                       current,
+                       tile_page,
+                       head,
+                       token,
+                       tile_memory[buffer][head][token],
+                       expected
+                       ));
+                end else begin
+                  probs_checked++;
+                end
+                tile_written[buffer][head][token] = 1'b0;
+              end
+            end
+            pages_checked++;
+          end
+          tile_page++;
+          tile_owned[buffer] = 1'b0;
+        end else begin
+          if (prob_tiles.mark != job.mark) fail($sformatf("job %0d: P tile marker", current));
+          if (tile_page != job.pages) begin
+            fail($sformatf(
+                 "job %0d: %0d pages before the marker, expected %0d", current, tile_page, job.pages
+                 ));
+          end
+          tile_page = 0;
+          tile_marker_seen = 1'b1;
+        end
+        tile_delay <= ready_delay(job.tile_mode);
+      end else if (prob_tiles.valid && tile_delay > 0) begin
+        tile_delay <= tile_delay - 1;
+      end
+    end
+  end
+
+  // HEAD STATE SINK
+  int state_delay;
+  int unsigned heads_checked;
+
+  assign head_state.ready = head_state.valid && state_delay == 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_delay <= 0;
+    end else if (head_state.valid && head_state.ready) begin
+      job_c job;
+      fp32_t [NumHeads-1:0] sums;
+      job  = jobs[current];
+      sums = head_state.sum;
+      if (head_state.tag != job.tag || head_state.mark != job.mark) begin
+        fail($sformatf(
+             "job %0d: head state mark %0d tag %0d", current, head_state.mark, head_state.tag));
+      end
+      if (!tile_marker_seen && job.mark == MARK_END && tile_page != job.pages) begin
+        fail($sformatf("job %0d: head state before every page", current));
+      end
+      if (job.mark == MARK_END) begin
+        for (int head = 0; head < NumHeads; head++) begin
+          if (head_state.empty[head] != job.final_empty[head]
+              || head_state.poison[head] != job.final_poison[head]) begin
+            fail($sformatf(
+                 "job %0d head %0d: empty %0d poison %0d, expected %0d %0d",
+                 current,
+                 head,
+                 head_state.empty[head],
+                 head_state.poison[head],
+                 job.final_empty[head],
+                 job.final_poison[head]
+                 ));
+          end else if (!job.final_empty[head] && !job.final_poison[head]) begin
+            if (int'(head_state.runmax[head]) != job.final_runmax[head]
+                || sums[head] != job.final_sum[head]) begin
+              fail($sformatf(
+                   "job %0d head %0d: runmax %0d sum %08h, expected %0d %08h",
+                   current,
+                   head,
+                   head_state.runmax[head],
+                   sums[head],
+                   job.final_runmax[head],
+                   job.final_sum[head]
+                   ));
+            end else begin
+              heads_checked++;
+            end
+          end
+        end
+      end
+      state_seen = 1'b1;
+      state_delay <= ready_delay(job.state_mode);
+    end else if (head_state.valid && state_delay > 0) begin
+      state_delay <= state_delay - 1;
+    end
+  end
+
+  // EXP2 TABLE
+  // Every entry is compared directly, since one entry off by one changes
+  // only about one probability in 256 that use it.
+  logic [5:0] table_index;
+  logic [23:0] table_value;
+  int unsigned table_checked;
+
+  rpa_exp2_table u_table (
+      .index(table_index),
+      .value(table_value)
+  );
+
+  initial begin
+    table_checked = 0;
+    for (int index = 0; index < 64; index++) begin
+      table_index = 6'(index);
+      #1;
+      if (32'(table_value) != softmax_tb_exp2_entry(index)) begin
+        fail($sformatf(
+             "T[%0d] = %0d, expected %0d", index, table_value, softmax_tb_exp2_entry(index)));
+      end
+      table_checked++;
+    end
+  end
+
+  // COMPLETION
+  function automatic void require_coverage(input string name, input int count);
+    $display("coverage %-30s %0d", name, count);
+    if (count == 0) fail($sformatf("coverage hole: %s", name));
+  endfunction
+
+  initial begin
+    errors = 0;
+    wait (all_done);
+    repeat (10) @(posedge clk);
+    if (transfers.size() != 0) fail($sformatf("%0d score transfers never taken", transfers.size()));
+    if (prob_tiles.valid || head_state.valid) fail("output valid after the last job");
+    $display("jobs %0d, pages %0d, probabilities %0d, final heads %0d", jobs.size(), pages_checked,
+             probs_checked, heads_checked);
+    for (int lane = 0; lane < 2; lane++) begin
+      int unsigned transfers_per_page;
+      longint unsigned span;
+      transfers_per_page = (lane == 0) ? NumHeads / 2 * PageTokens : NumHeads * PageTokens;
+      span = last_take[lane] - first_take[lane] + 1;
+      $display("G = 8, d = %0d: %0d transfers in %0d cycles, %0d pages, widest hand-off gap %0d",
+               (lane == 0) ? 64 : 128, data_taken[lane], span, throughput_pages[lane],
+               widest_gap[lane]);
+      if (data_taken[lane] != ThroughputPages * transfers_per_page)
+        fail("throughput job incomplete");
+      if (span != longint'(data_taken[lane])) fail("score intake stalled at G = 8");
+      if (widest_gap[lane] > longint'(transfers_per_page))
+        fail("page hand-off slower than the score rate");
+    end
+    if (pages_checked == 0 || probs_checked == 0 || heads_checked == 0 || table_checked != 64) begin
+      fail("nothing was checked");
+    end
+    require_coverage("shifts 1 to 510", cover_shift);
+    require_coverage("shift limit 511", cover_shift_limit);
+    require_coverage("fresh after masked pages", cover_late_fresh);
+    require_coverage("live scores below the cutoff", cover_cutoff);
+    require_coverage("saturated probabilities", cover_saturated_prob);
+    require_coverage("probabilities at 2^-270", cover_deepest);
+    require_coverage("poisoned heads", cover_poison);
+    require_coverage("running maximum at its limit", cover_runmax_limit);
+    require_coverage("score backpressure cycles", cover_backpressure);
+    require_coverage("waits for the reader", cover_reader_gate);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
