@@ -107,4 +107,24 @@ void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], u
 // Value partial of one element: the aligned sum of 16 probability times value lanes.
 uint32_t value_partial(const Prob probs[16], const uint8_t *value_elems[16], Fmt fmt);
 
+// LANES AND TABLES
+
+// One lane of an aligned sum: (-1)^sign * sig * 2^exp, or NaN, or an infinity of that sign.
+struct Lane {
+  bool sign = false;
+  bool nan = false;
+  bool inf = false;
+  uint32_t sig = 0;
+  int32_t exp = 0;
+};
+
+Lane lane_product(const Decoded &a, const Decoded &b);
+Lane prob_lane(const Prob &prob);
+uint32_t align_sum(const Lane *lanes, size_t count, uint32_t frac);
+
+// T[j] of the probability step, j = 0 to 63.
+uint32_t exp2_entry(uint32_t j);
+
+uint32_t fp32_ceil_saturated(uint32_t bits);
+
 }  // namespace rpa

@@ -1,0 +1,137 @@
+#include <cstdint>
+
+#include "rpa_model.h"
+#include "svdpi.h"
+
+namespace {
+
+constexpr uint32_t kPageTokens = 16;
+constexpr uint32_t kMaxDim = 128;
+constexpr uint32_t kProbBits = 25;
+
+// Reads width bits (at most 32) from lsb of a packed DPI vector.
+uint32_t field(const svBitVecVal *vec, uint32_t lsb, uint32_t width) {
+  const uint32_t word = lsb / 32;
+  const uint32_t offset = lsb % 32;
+  uint64_t bits = vec[word] >> offset;
+  if (offset + width > 32) bits |= uint64_t{vec[word + 1]} << (32 - offset);
+  return width == 32 ? static_cast<uint32_t>(bits) : static_cast<uint32_t>(bits & ((uint64_t{1} << width) - 1));
+}
+
+void set_field(svBitVecVal *vec, uint32_t lsb, uint32_t width, uint32_t value) {
+  for (uint32_t i = 0; i < width; ++i) {
+    const uint32_t bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1u) {
+      vec[bit / 32] |= mask;
+    } else {
+      vec[bit / 32] &= ~mask;
+    }
+  }
+}
+
+rpa::Prob prob_field(const svBitVecVal *probs, uint32_t token) {
+  const uint32_t bits = field(probs, kProbBits * token, kProbBits);
+  rpa::Prob prob;
+  prob.zero = ((bits >> 24) & 1u) != 0;
+  prob.nexp = (bits >> 16) & 0xffu;
+  prob.sig = bits & 0xffffu;
+  return prob;
+}
+
+rpa::Fmt format(uint32_t fmt) { return fmt == 0 ? rpa::Fmt::Fp8 : rpa::Fmt::Bf16; }
+
+}  // namespace
+
+extern "C" {
+
+// FP32 OPERATIONS
+unsigned int rpa_dpi_fp32_mul(unsigned int a, unsigned int b) { return rpa::fp32_mul(a, b); }
+
+unsigned int rpa_dpi_scale_add(unsigned int a, unsigned int ka, unsigned int b, unsigned int kb) {
+  return rpa::fp32_scale_add(a, ka, b, kb);
+}
+
+unsigned int rpa_dpi_recip(unsigned int a) { return rpa::fp32_recip(a); }
+
+unsigned short rpa_dpi_bf16_product(unsigned int acc, unsigned int w) {
+  return rpa::bf16_from_product(acc, w);
+}
+
+// SCORES
+unsigned int rpa_dpi_score_constant(unsigned int k_scale, unsigned int head_dim) {
+  return rpa::score_constant(k_scale, head_dim);
+}
+
+unsigned int rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, unsigned int fmt,
+                           unsigned int head_dim, unsigned int constant) {
+  const uint32_t dim = head_dim > kMaxDim ? kMaxDim : head_dim;
+  uint16_t query_elems[kMaxDim];
+  uint8_t key_bytes[2 * kMaxDim];
+  for (uint32_t j = 0; j < kMaxDim; ++j) query_elems[j] = static_cast<uint16_t>(field(query, 16 * j, 16));
+  for (uint32_t j = 0; j < 2 * kMaxDim; ++j) key_bytes[j] = static_cast<uint8_t>(field(key, 8 * j, 8));
+  return rpa::score(query_elems, key_bytes, format(fmt), dim, constant);
+}
+
+// SOFTMAX
+void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
+                          const svBitVecVal *scores, svBitVecVal *probs, unsigned int *shift,
+                          svBit *fresh) {
+  rpa::HeadState state;
+  state.empty = *empty != 0;
+  state.poison = *poison != 0;
+  state.runmax = *runmax;
+  state.sum = *sum;
+
+  uint32_t page_scores[kPageTokens];
+  for (uint32_t t = 0; t < kPageTokens; ++t) page_scores[t] = field(scores, 32 * t, 32);
+
+  rpa::Prob page_probs[kPageTokens];
+  uint32_t page_shift = 0;
+  bool page_fresh = false;
+  rpa::softmax_page(state, page_scores, page_probs, page_shift, page_fresh);
+
+  *empty = state.empty ? 1 : 0;
+  *poison = state.poison ? 1 : 0;
+  *runmax = state.runmax;
+  *sum = state.sum;
+  for (uint32_t t = 0; t < kPageTokens; ++t) {
+    const rpa::Prob &prob = page_probs[t];
+    const uint32_t bits = (prob.zero ? 1u << 24 : 0u) | (prob.nexp & 0xffu) << 16 | (prob.sig & 0xffffu);
+    set_field(probs, kProbBits * t, kProbBits, bits);
+  }
+  *shift = page_shift;
+  *fresh = page_fresh ? 1 : 0;
+}
+
+// VALUE PARTIAL
+unsigned int rpa_dpi_value_partial(const svBitVecVal *probs, const svBitVecVal *values, unsigned int fmt) {
+  rpa::Prob page_probs[kPageTokens];
+  uint8_t value_bytes[kPageTokens][2];
+  const uint8_t *value_elems[kPageTokens];
+  for (uint32_t t = 0; t < kPageTokens; ++t) {
+    page_probs[t] = prob_field(probs, t);
+    const uint32_t elem = field(values, 16 * t, 16);
+    value_bytes[t][0] = static_cast<uint8_t>(elem);
+    value_bytes[t][1] = static_cast<uint8_t>(elem >> 8);
+    value_elems[t] = value_bytes[t];
+  }
+  return rpa::value_partial(page_probs, value_elems, format(fmt));
+}
+
+// ALIGNED SUM
+unsigned int rpa_dpi_align_sum16(const svBitVecVal *sign, const svBitVecVal *sig, const svBitVecVal *exp,
+                                 const svBitVecVal *nan, const svBitVecVal *inf, unsigned int frac) {
+  rpa::Lane lanes[kPageTokens];
+  for (uint32_t i = 0; i < kPageTokens; ++i) {
+    const uint32_t exp_bits = field(exp, 12 * i, 12);
+    lanes[i].sign = field(sign, i, 1) != 0;
+    lanes[i].nan = field(nan, i, 1) != 0;
+    lanes[i].inf = field(inf, i, 1) != 0;
+    lanes[i].sig = field(sig, 24 * i, 24);
+    lanes[i].exp = static_cast<int32_t>(exp_bits) - ((exp_bits & 0x800u) != 0 ? 4096 : 0);
+  }
+  return rpa::align_sum(lanes, kPageTokens, frac);
+}
+
+}  // extern "C"
