@@ -243,8 +243,13 @@ A record that does not contribute is ignored, body and all.
 Accuracy
 --------
 
-The truncations of the aligned sums, the 16-bit probabilities and the FP32
-roundings keep at least 99.9% of output elements within 2 BF16 ulp of a
-float64 attention computed on the same decoded inputs, and none beyond 4 ulp,
-for inputs that are finite and for which the float64 output is not lost to
-cancellation below the FP32 accumulation error.
+The engine must keep at least 99.9% of output elements within 2 BF16 ulp of
+a float64 attention computed on the same decoded inputs, and none beyond 4
+ulp. ``dv/model/f64_check.py`` measures this on every normalized job that the
+tests check, and the README gives the figure with the make target that
+measured it.
+
+The per-token error of the 16-bit probability (the 2^-16 step of X and the
+truncation of P) is about 2^-15. It is multiplied by the cancellation ratio
+``sum |p v| / |sum p v|`` of an output element, so elements whose values
+cancel to a few thousandths of their magnitude can land beyond 4 ulp.

@@ -1,7 +1,6 @@
 // FIFO invariants: count within depth, no push when full, no pop when empty.
 module rpa_fifo_chk #(
     parameter int unsigned Depth = 2,
-    parameter int unsigned Width = 8,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input logic                  clk,
@@ -30,8 +29,7 @@ module rpa_fifo_chk #(
 endmodule
 
 bind rpa_fifo rpa_fifo_chk #(
-    .Depth (Depth),
-    .Width (Width)
+    .Depth (Depth)
 ) u_fifo_chk (
     .clk       (clk),
     .rst_n     (rst_n),
