@@ -1,0 +1,3 @@
+rpa_kv_reader_rob_chk.sv
+rpa_kv_reader_stage_chk.sv
+rpa_kv_reader_chk.sv
