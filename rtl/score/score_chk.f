@@ -1,0 +1,1 @@
+rpa_score_unit_chk.sv

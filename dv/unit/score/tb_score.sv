@@ -1,0 +1,849 @@
+module tb_score;
+  import rpa_pkg::*;
+
+  // REFERENCE MODEL
+  import "DPI-C" function int unsigned rpa_dpi_score_constant(
+    input int unsigned k_scale,
+    input int unsigned head_dim
+  );
+  import "DPI-C" function int unsigned rpa_dpi_score(
+    input bit [2047:0] query,
+    input bit [2047:0] key,
+    input int unsigned fmt,
+    input int unsigned head_dim,
+    input int unsigned constant
+  );
+  import "DPI-C" function int unsigned score_ref_decode(
+    input int unsigned element,
+    input int unsigned fmt
+  );
+
+  // TEST SIZES
+  localparam int unsigned SweepJobs = 32;
+  localparam int unsigned ExtraJobs = 12;
+  localparam int unsigned AfterResetJobs = 4;
+  localparam int unsigned ThroughputPages = 64;
+  localparam real MinBusy = 0.95;
+  localparam longint unsigned CycleLimit = 2_000_000;
+  localparam longint unsigned JobCycleLimit = 60_000;
+  localparam int unsigned ReportLimit = 10;
+  localparam int unsigned RowBytes = 256;
+  localparam int unsigned PageBytes = PageTokens * RowBytes;
+  localparam int unsigned VectorBits = 2048;
+  localparam int unsigned ElemBits = 16;
+
+  typedef enum int unsigned {
+    VALUES_NORMAL,
+    VALUES_WIDE,
+    VALUES_CANCEL,
+    VALUES_SPECIAL,
+    VALUES_TINY
+  } values_e;
+
+  typedef enum int unsigned {
+    ENDING_NORMAL,
+    ENDING_KEY_ABORT,
+    ENDING_QUERY_ABORT
+  } ending_e;
+
+  typedef struct {
+    head_t head;
+    row_t  token;
+    bit    pair;
+    bit    last;
+    bit [31:0] score0;
+    bit [31:0] score1;
+  } transfer_t;
+
+  class score_job;
+    int unsigned index;
+    tag_t tag;
+    fmt_e fmt;
+    bit dim128;
+    int unsigned heads;
+    int unsigned dim;
+    int unsigned steps;  // array cycles per token row
+    bit [31:0] k_scale;
+    bit [31:0] constant;
+    values_e values;
+    ending_e ending;
+    int unsigned pages;  // pages sent ahead of the K marker
+    int unsigned slot_base;
+    int unsigned query_beats;  // beats sent ahead of the query marker
+    bit early_query_mark;
+    int unsigned input_idle;  // percent of idle cycles between input items
+    int unsigned ready_rate;  // percent of cycles with scores.ready
+    bit [15:0] query[];
+    bit [7:0] rows[];  // staged rows, byte b of row r of page p at p * 4096 + r * 256 + b
+    row_t first[];
+    row_t last[];
+  endclass
+
+  // CLOCK, RESET AND LINKS
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle = 0;
+  int errors;
+  int reported;
+
+  rpa_cjob_if compute_job ();
+  rpa_beat_if query_in ();
+  rpa_page_if key_pages ();
+  rpa_stage_if key_stage ();
+  rpa_score_if scores ();
+  logic row_start;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) $fatal(1, "cycle watchdog expired at cycle %0d", cycle);
+  end
+
+  rpa_score_unit u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .compute_job(compute_job),
+      .query_in   (query_in),
+      .key_pages  (key_pages),
+      .key_stage  (key_stage),
+      .scores     (scores),
+      .row_start  (row_start)
+  );
+
+  assign compute_job.done = 1'b0;
+  assign compute_job.done_err = ERR_NONE;
+  assign compute_job.done_nan = 1'b0;
+
+  // STAGING RING MODEL
+  data_t stage_mem[StageBeats];
+
+  always_ff @(posedge clk) begin
+    if (key_stage.ren) key_stage.rdata <= stage_mem[key_stage.addr];
+  end
+
+  // ROW PRODUCT COUNTER
+  longint unsigned row_starts = 0;
+
+  always_ff @(posedge clk) begin
+    if (row_start) row_starts <= row_starts + 1;
+  end
+
+  // SCORE READY
+  int unsigned ready_rate;
+
+  always_ff @(posedge clk) begin
+    scores.ready <= ($urandom_range(99, 0) < ready_rate);
+  end
+
+  // REPORTING
+  function automatic void fail(input string message);
+    errors++;
+    if (reported < ReportLimit) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+      reported++;
+    end
+  endfunction
+
+  // ELEMENT GENERATORS
+  function automatic bit chance(input int unsigned per_mille);
+    return $urandom_range(999, 0) < per_mille;
+  endfunction
+
+  function automatic bit [15:0] special_bf16();
+    case ($urandom_range(
+        5, 0
+    ))
+      0: return 16'h7F80;
+      1: return 16'hFF80;
+      2: return {1'($urandom), 8'hFF, 7'($urandom_range(127, 1))};
+      3: return 16'h0000;
+      4: return 16'h8000;
+      default: return {1'($urandom), 8'h00, 7'($urandom_range(127, 1))};
+    endcase
+  endfunction
+
+  function automatic bit [7:0] special_fp8();
+    case ($urandom_range(
+        4, 0
+    ))
+      0: return 8'h7F;
+      1: return 8'hFF;
+      2: return {1'($urandom), 7'h00};
+      3: return {1'($urandom), 7'h7E};
+      default: return {1'($urandom), 4'h0, 3'($urandom_range(7, 1))};
+    endcase
+  endfunction
+
+  // Specials sit mostly in the first lanes to let an infinity meet a zero.
+  localparam int unsigned SpecialLanes = 4;
+  int tiny_query_field;  // query exponent field in a tiny-product job
+  int tiny_key_field;
+
+  function automatic bit special_lane(input values_e values, input int unsigned lane);
+    if (values != VALUES_SPECIAL) return 1'b0;
+    return (lane < SpecialLanes) ? chance(300) : chance(4);
+  endfunction
+
+  function automatic int unsigned clamp_field(input int field, input int top);
+    if (field < 0) return 0;
+    if (field > top) return top;
+    return field;
+  endfunction
+
+  function automatic bit [15:0] random_bf16(input values_e values, input int unsigned lane,
+                                            input bit is_key);
+    bit [7:0] field;
+    if (special_lane(values, lane)) return special_bf16();
+    case (values)
+      VALUES_WIDE: field = 8'($urandom_range(254, 0));
+      VALUES_TINY: begin
+        field = 8'(clamp_field((is_key ? tiny_key_field : tiny_query_field) + $urandom_range(6, 0) -
+                               3, 254));
+      end
+      default: field = 8'($urandom_range(134, 118));
+    endcase
+    if (chance(15)) field = 8'h00;
+    return {1'($urandom), field, 7'($urandom)};
+  endfunction
+
+  function automatic bit [7:0] random_fp8(input values_e values, input int unsigned lane);
+    bit [3:0] field;
+    bit [2:0] frac;
+    if (special_lane(values, lane)) return special_fp8();
+    field = (values == VALUES_WIDE) ? 4'($urandom_range(15, 0)) : 4'($urandom_range(11, 3));
+    if (chance(20)) field = 4'h0;
+    frac = 3'($urandom);
+    if ((field == 4'hF) && (frac == 3'h7)) frac = 3'h6;
+    return {1'($urandom), field, frac};
+  endfunction
+
+  function automatic bit [31:0] random_k_scale();
+    if (chance(940)) return {1'(chance(100)), 8'($urandom_range(134, 118)), 23'($urandom)};
+    case ($urandom_range(
+        5, 0
+    ))
+      0: return 32'h0000_0000;
+      1: return 32'h7F80_0000;
+      2: return 32'hFF80_0000;
+      3: return 32'h7FC0_1234;
+      4: return {9'h000, 23'($urandom_range(8388607, 1))};
+      default: return {1'b0, 8'($urandom_range(250, 200)), 23'($urandom)};
+    endcase
+  endfunction
+
+  // JOB BUILDER
+  function automatic score_job make_job(input int unsigned index, input fmt_e fmt, input bit dim128,
+                                        input int unsigned heads);
+    score_job job;
+    int unsigned elem_bytes;
+    job = new();
+    job.index = index;
+    job.tag = tag_t'(index + 5);
+    job.fmt = fmt;
+    job.dim128 = dim128;
+    job.heads = heads;
+    job.dim = dim128 ? 128 : 64;
+    job.steps = dim128 ? heads : (heads + 1) / 2;
+    job.k_scale = random_k_scale();
+    job.constant = rpa_dpi_score_constant(job.k_scale, job.dim);
+    case ($urandom_range(
+        11, 0
+    ))
+      0, 1: job.values = VALUES_WIDE;
+      2: job.values = VALUES_CANCEL;
+      3, 4: job.values = VALUES_SPECIAL;
+      5, 6: job.values = VALUES_TINY;
+      default: job.values = VALUES_NORMAL;
+    endcase
+
+    // Tiny jobs aim the product exponents near the FP32 subnormal range
+    begin
+      int target;
+      target = -$urandom_range(165, 110);
+      if (fmt == FMT_BF16) begin
+        tiny_query_field = target / 2 + 127;
+        tiny_key_field   = target - target / 2 + 127;
+      end else begin
+        tiny_query_field = target + 127;
+        tiny_key_field   = 0;
+      end
+    end
+    case ($urandom_range(
+        19, 0
+    ))
+      0, 1, 2: job.ending = ENDING_KEY_ABORT;
+      3, 4: job.ending = ENDING_QUERY_ABORT;
+      default: job.ending = ENDING_NORMAL;
+    endcase
+    job.pages = $urandom_range(5, 0);
+    job.slot_base = $urandom_range(7, 0);
+    job.query_beats = heads * job.dim / 16;
+    job.early_query_mark = chance(300);
+
+    // A query ABORT before the query is complete must retire any K page unread
+    if (job.ending == ENDING_QUERY_ABORT) begin
+      job.pages = $urandom_range(2, 0);
+      job.query_beats = $urandom_range(job.query_beats - 1, 0);
+      job.early_query_mark = 1'b1;
+    end
+    job.input_idle = chance(300) ? 0 : $urandom_range(60, 0);
+    job.ready_rate = chance(300) ? 100 : $urandom_range(95, 20);
+
+    // Query, with pairs of equal elements when products are meant to cancel
+    job.query = new[heads * job.dim];
+    foreach (job.query[i]) job.query[i] = random_bf16(job.values, i % job.dim, 1'b0);
+    if (job.values == VALUES_CANCEL) begin
+      for (int i = 0; i < int'(heads * job.dim); i += 2) job.query[i+1] = job.query[i];
+    end
+
+    // Key rows, with junk in the rows outside the attended range
+    elem_bytes = (fmt == FMT_BF16) ? 2 : 1;
+    job.rows   = new[job.pages * PageBytes];
+    job.first  = new[job.pages];
+    job.last   = new[job.pages];
+    for (int page = 0; page < int'(job.pages); page++) begin
+      int unsigned a;
+      int unsigned b;
+      if (chance(600)) begin
+        a = 0;
+        b = 15;
+      end else begin
+        a = $urandom_range(15, 0);
+        b = $urandom_range(15, 0);
+        if (a > b) {a, b} = {b, a};
+      end
+      job.first[page] = row_t'(a);
+      job.last[page]  = row_t'(b);
+      for (int row = 0; row < int'(PageTokens); row++) begin
+        int unsigned base;
+        bit attended;
+        base = page * PageBytes + row * RowBytes;
+        attended = (row >= int'(a)) && (row <= int'(b));
+        for (int j = 0; j < int'(job.dim); j++) begin
+          bit [15:0] elem;
+          if (!attended) begin
+            elem = chance(500) ? ((fmt == FMT_BF16) ? 16'h7FC1 : 16'h00FF) : 16'($urandom);
+          end else if (fmt == FMT_BF16) begin
+            elem = random_bf16(job.values, j, 1'b1);
+          end else begin
+            elem = {8'h00, random_fp8(job.values, j)};
+          end
+          if (attended && (job.values == VALUES_CANCEL) && (j % 2 == 1)) begin
+            // Cancel exactly, or leave a small residue in one lane
+            if (fmt == FMT_BF16) begin
+              elem = {job.rows[base+2*(j-1)+1], job.rows[base+2*(j-1)]};
+            end else begin
+              elem = {8'h00, job.rows[base+j-1]};
+            end
+            elem[(fmt==FMT_BF16)?15 : 7] ^= 1'b1;
+            if ((j == 1) && chance(400)) elem[0] ^= 1'b1;
+          end
+          if (elem_bytes == 2) begin
+            job.rows[base+2*j]   = elem[7:0];
+            job.rows[base+2*j+1] = elem[15:8];
+          end else begin
+            job.rows[base+j] = elem[7:0];
+          end
+        end
+      end
+    end
+    return job;
+  endfunction
+
+  function automatic score_job make_throughput_job(input int unsigned index, input bit dim128);
+    score_job job;
+    job = make_job(index, FMT_FP8, dim128, 8);
+    job.values = VALUES_NORMAL;
+    job.ending = ENDING_NORMAL;
+    job.input_idle = 0;
+    job.ready_rate = 100;
+    job.early_query_mark = 1'b0;
+    job.query_beats = job.heads * job.dim / 16;
+    job.pages = ThroughputPages;
+    job.rows = new[ThroughputPages * PageBytes];
+    job.first = new[ThroughputPages];
+    job.last = new[ThroughputPages];
+    foreach (job.query[i]) job.query[i] = random_bf16(VALUES_NORMAL, 0, 1'b0);
+    foreach (job.rows[i]) job.rows[i] = random_fp8(VALUES_NORMAL, 0);
+    foreach (job.first[i]) begin
+      job.first[i] = '0;
+      job.last[i]  = '1;
+    end
+    return job;
+  endfunction
+
+  // EXPECTED SCORES
+  function automatic bit [31:0] expected_score(input score_job job, input int unsigned page,
+                                               input int unsigned token, input int unsigned head);
+    bit [VectorBits-1:0] query_vec;
+    bit [VectorBits-1:0] key_vec;
+    int unsigned row_len;
+    if ((token < job.first[page]) || (token > job.last[page])) return Fp32NegInf;
+    query_vec = '0;
+    key_vec   = '0;
+    for (int j = 0; j < int'(job.dim); j++)
+    query_vec[ElemBits*j+:ElemBits] = job.query[head*job.dim+j];
+    row_len = job.dim * ((job.fmt == FMT_BF16) ? 2 : 1);
+    for (int b = 0; b < int'(row_len); b++) begin
+      key_vec[8*b+:8] = job.rows[page*PageBytes+token*RowBytes+b];
+    end
+    return rpa_dpi_score(query_vec, key_vec, (job.fmt == FMT_BF16) ? 1 : 0, job.dim, job.constant);
+  endfunction
+
+  function automatic void build_expected(input score_job job, ref transfer_t expected[$]);
+    expected.delete();
+    for (int page = 0; page < int'(job.pages); page++) begin
+      for (int token = 0; token < int'(PageTokens); token++) begin
+        for (int step = 0; step < int'(job.steps); step++) begin
+          transfer_t item;
+          item.head   = head_t'(job.dim128 ? step : 2 * step);
+          item.token  = row_t'(token);
+          item.pair   = !job.dim128 && (2 * step + 1 < int'(job.heads));
+          item.last   = (token == PageTokens - 1) && (step == int'(job.steps) - 1);
+          item.score0 = expected_score(job, page, token, int'(item.head));
+          item.score1 = item.pair ? expected_score(job, page, token, int'(item.head) + 1) : '0;
+          expected.push_back(item);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int unsigned real_rows(input score_job job, input int unsigned pages);
+    int unsigned count;
+    count = 0;
+    for (int page = 0; page < int'(pages); page++) begin
+      count += (int'(job.last[page]) - int'(job.first[page]) + 1) * job.steps;
+    end
+    return count;
+  endfunction
+
+  // INPUT DRIVERS
+  // Inputs change at the falling edge and handshakes are sampled at the rising edge.
+  int unsigned pages_presented;  // jobs whose data pages have all been presented
+
+  task automatic query_idle(input int unsigned percent);
+    while ($urandom_range(
+        99, 0
+    ) < percent) begin
+      @(negedge clk);
+      query_in.valid = 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic page_idle(input int unsigned percent);
+    while ($urandom_range(
+        99, 0
+    ) < percent) begin
+      @(negedge clk);
+      key_pages.valid = 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic stage_page(input score_job job, input int unsigned page, input int unsigned slot);
+    int unsigned row_beats;
+    row_beats = job.dim * ((job.fmt == FMT_BF16) ? 2 : 1) / BeatBytes;
+    for (int row = 0; row < int'(PageTokens); row++) begin
+      for (int beat = 0; beat < int'(row_beats); beat++) begin
+        data_t data;
+        for (int b = 0; b < int'(BeatBytes); b++) begin
+          data[8*b+:8] = job.rows[page*PageBytes+row*RowBytes+beat*BeatBytes+b];
+        end
+        stage_mem[(slot*PageTokens+row)*row_beats+beat] = data;
+      end
+    end
+  endtask
+
+  task automatic drive_query(input score_job job);
+    int unsigned index;
+    index = job.index;
+    for (int beat = 0; beat < int'(job.query_beats); beat++) begin
+      data_t data;
+      for (int k = 0; k < int'(DataWidth / ElemBits); k++) begin
+        data[ElemBits*k+:ElemBits] = job.query[beat*(DataWidth/ElemBits)+k];
+      end
+      query_idle(job.input_idle);
+      @(negedge clk);
+      query_in.valid = 1'b1;
+      query_in.mark  = MARK_DATA;
+      query_in.tag   = job.tag;
+      query_in.data  = data;
+      @(posedge clk);
+      while (!query_in.ready) @(posedge clk);
+    end
+
+    if (!job.early_query_mark) begin
+      @(negedge clk);
+      query_in.valid = 1'b0;
+      wait (pages_presented > index);
+    end
+    query_idle(job.input_idle);
+    @(negedge clk);
+    query_in.valid = 1'b1;
+    query_in.mark  = (job.ending == ENDING_NORMAL) ? MARK_END : MARK_ABORT;
+    query_in.tag   = job.tag;
+    query_in.data  = data_t'({8{$urandom}});
+    @(posedge clk);
+    while (!query_in.ready) @(posedge clk);
+    @(negedge clk);
+    query_in.valid = 1'b0;
+  endtask
+
+  task automatic drive_pages(input score_job job);
+    int unsigned slots;
+    slots = int'(stage_slots(job.fmt, job.dim128));
+    for (int page = 0; page < int'(job.pages); page++) begin
+      int unsigned slot;
+      slot = (job.slot_base + page) % slots;
+      page_idle(job.input_idle);
+      @(negedge clk);
+      stage_page(job, page, slot);
+      key_pages.valid = 1'b1;
+      key_pages.mark  = MARK_DATA;
+      key_pages.tag   = job.tag;
+      key_pages.slot  = StageSlotWidth'(slot);
+      key_pages.first = job.first[page];
+      key_pages.last  = job.last[page];
+      @(posedge clk);
+      while (!key_pages.ready) @(posedge clk);
+    end
+    pages_presented = job.index + 1;
+
+    page_idle(job.input_idle);
+    @(negedge clk);
+    key_pages.valid = 1'b1;
+    key_pages.mark  = (job.ending == ENDING_NORMAL) ? MARK_END : MARK_ABORT;
+    key_pages.tag   = job.tag;
+    key_pages.slot  = '0;
+    key_pages.first = '0;
+    key_pages.last  = '0;
+    @(posedge clk);
+    while (!key_pages.ready) @(posedge clk);
+    @(negedge clk);
+    key_pages.valid = 1'b0;
+  endtask
+
+  task automatic drive_inputs(input score_job jobs[$]);
+    foreach (jobs[i]) begin
+      fork
+        drive_query(jobs[i]);
+        drive_pages(jobs[i]);
+      join
+    end
+  endtask
+
+  // SCORE CHECKER
+  longint unsigned transfers_checked;
+  longint unsigned scores_checked;
+  longint unsigned masked_checked;
+  longint unsigned special_checked;
+  longint unsigned tiny_checked;  // zero or subnormal scores
+  real job_busy[$];
+
+  task automatic check_job(input score_job job);
+    transfer_t expected[$];
+    int unsigned index;
+    int unsigned pages_out;
+    longint unsigned start_cycle;
+    longint unsigned start_rows;
+    longint unsigned job_cycles;
+    longint unsigned job_rows;
+    mark_e expected_mark;
+    bit done;
+
+    build_expected(job, expected);
+    expected_mark = (job.ending == ENDING_NORMAL) ? MARK_END : MARK_ABORT;
+
+    @(negedge clk);
+    compute_job.active = 1'b0;
+    repeat ($urandom_range(3, 1)) @(negedge clk);
+    compute_job.desc = '0;
+    compute_job.desc.op = OP_ATTN_NORM;
+    compute_job.desc.fmt = job.fmt;
+    compute_job.desc.dim128 = job.dim128;
+    compute_job.desc.heads = 4'(job.heads);
+    compute_job.desc.k_scale = job.k_scale;
+    compute_job.tag = job.tag;
+    compute_job.active = 1'b1;
+    ready_rate = job.ready_rate;
+    @(posedge clk);
+    start_cycle = cycle;
+    start_rows = row_starts;
+
+    index = 0;
+    pages_out = 0;
+    done = 0;
+    while (!done) begin
+      if (cycle - start_cycle > JobCycleLimit) begin
+        $fatal(1, "job %0d stalled after %0d of %0d transfers", job.index, index, expected.size());
+      end
+      if (scores.valid && scores.ready) begin
+        if (scores.tag != job.tag)
+          fail($sformatf("job %0d: transfer with tag %0d", job.index, scores.tag));
+        if (scores.mark == MARK_DATA) begin
+          if (index >= expected.size()) begin
+            fail($sformatf("job %0d: transfer beyond the %0d expected", job.index, expected.size()
+                 ));
+          end else begin
+            transfer_t item;
+            item = expected[index];
+            transfers_checked++;
+            scores_checked += item.pair ? 2 : 1;
+            if (item.score0 == Fp32NegInf) masked_checked++;
+            if ((item.score0[30:23] == 8'hFF) && (item.score0 != Fp32NegInf)) special_checked++;
+            if (item.score0[30:23] == 8'h00) tiny_checked++;
+            if ((scores.head != item.head) || (scores.token != item.token)
+                || (scores.pair != item.pair) || (scores.last != item.last)) begin
+              fail($sformatf(
+                   "job %0d transfer %0d: head %0d token %0d pair %0d last %0d, expected %0d %0d %0d %0d",
+                   job.index,
+                   index,
+                   scores.head,
+                   scores.token,
+                   scores.pair,
+                   scores.last,
+                   item.head,
+                   item.token,
+                   item.pair,
+                   item.last
+                   ));
+            end
+            if (scores.score0 != item.score0) begin
+              fail($sformatf(
+                   "job %0d transfer %0d (token %0d head %0d): score %08h, expected %08h",
+                   job.index,
+                   index,
+                   item.token,
+                   item.head,
+                   scores.score0,
+                   item.score0
+                   ));
+            end
+            if (item.pair && (scores.score1 != item.score1)) begin
+              fail($sformatf(
+                   "job %0d transfer %0d (token %0d head %0d): score %08h, expected %08h",
+                   job.index,
+                   index,
+                   item.token,
+                   item.head + 1,
+                   scores.score1,
+                   item.score1
+                   ));
+            end
+            if (item.last) pages_out++;
+          end
+          index++;
+        end else begin
+          if (scores.mark != expected_mark) begin
+            fail($sformatf(
+                 "job %0d: marker %s, expected %s",
+                 job.index,
+                 scores.mark.name(),
+                 expected_mark.name()
+                 ));
+          end
+          if (index != pages_out * PageTokens * job.steps) begin
+            fail($sformatf("job %0d: marker after a partial page (%0d transfers)", job.index, index
+                 ));
+          end
+          if ((job.ending == ENDING_NORMAL) && (pages_out != job.pages)) begin
+            fail($sformatf("job %0d: %0d of %0d pages scored", job.index, pages_out, job.pages));
+          end
+          if ((job.ending == ENDING_QUERY_ABORT) && (pages_out != 0)) begin
+            fail($sformatf("job %0d: %0d pages scored without a query", job.index, pages_out));
+          end
+          done = 1;
+        end
+      end
+      @(posedge clk);
+    end
+
+    job_cycles = cycle - start_cycle;
+    job_rows   = row_starts - start_rows;
+    if (job_rows != longint'(real_rows(job, pages_out))) begin
+      fail($sformatf(
+           "job %0d: %0d row products counted, expected %0d",
+           job.index,
+           job_rows,
+           real_rows(
+               job, pages_out
+           )
+           ));
+    end
+    job_busy.push_back(real'(job_rows) / real'(job_cycles));
+
+    // Nothing may follow the marker while the job stays active
+    repeat (4) begin
+      if (scores.valid) fail($sformatf("job %0d: transfer after the marker", job.index));
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic check_jobs(input score_job jobs[$]);
+    job_busy.delete();
+    foreach (jobs[i]) check_job(jobs[i]);
+  endtask
+
+  // DECODER SWEEP
+  fmt_e decode_fmt;
+  logic [15:0] decode_element;
+  logic decode_sign;
+  logic [7:0] decode_sig;
+  logic signed [8:0] decode_exp;
+  logic decode_nan;
+  logic decode_inf;
+
+  rpa_elem_decode u_decode (
+      .fmt    (decode_fmt),
+      .element(decode_element),
+      .sign   (decode_sign),
+      .sig    (decode_sig),
+      .exp    (decode_exp),
+      .nan    (decode_nan),
+      .inf    (decode_inf)
+  );
+
+  task automatic sweep_decoder();
+    int unsigned codes;
+    for (int fmt = 0; fmt < 2; fmt++) begin
+      codes = (fmt == 1) ? 65536 : 256;
+      for (int code = 0; code < int'(codes); code++) begin
+        bit [31:0] want;
+        decode_fmt = (fmt == 1) ? FMT_BF16 : FMT_FP8;
+        decode_element = 16'(code);
+        #0.01;
+        want = score_ref_decode(code, fmt);
+        if ((decode_nan != want[30]) || (decode_inf != want[29])
+            || (!want[30] && (decode_sign != want[31]))
+            || (!want[30] && !want[29] && ((decode_sig != want[7:0]) || (9'(decode_exp) != want[16:8])))) begin
+          fail($sformatf(
+               "decode fmt %0d code %04h: sign %0d sig %02h exp %0d nan %0d inf %0d, model %08h",
+               fmt,
+               code,
+               decode_sign,
+               decode_sig,
+               decode_exp,
+               decode_nan,
+               decode_inf,
+               want
+               ));
+        end
+      end
+    end
+  endtask
+
+  // RESET
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    compute_job.active = 1'b0;
+    query_in.valid = 1'b0;
+    key_pages.valid = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    score_job jobs[$];
+    score_job tail[$];
+    int unsigned index;
+
+    errors = 0;
+    reported = 0;
+    ready_rate = 100;
+    pages_presented = 0;
+    transfers_checked = 0;
+    scores_checked = 0;
+    masked_checked = 0;
+    special_checked = 0;
+    tiny_checked = 0;
+    compute_job.active = 1'b0;
+    compute_job.tag = '0;
+    compute_job.desc = '0;
+    query_in.valid = 1'b0;
+    query_in.mark = MARK_DATA;
+    query_in.tag = '0;
+    query_in.data = '0;
+    key_pages.valid = 1'b0;
+    key_pages.mark = MARK_DATA;
+    key_pages.tag = '0;
+    key_pages.slot = '0;
+    key_pages.first = '0;
+    key_pages.last = '0;
+    rst_n = 1'b0;
+
+    sweep_decoder();
+    reset_dut();
+
+    // Every format, head dimension and G once, then random ones
+    index = 0;
+    for (int combo = 0; combo < int'(SweepJobs); combo++) begin
+      jobs.push_back(make_job(index, (combo[4] ? FMT_BF16 : FMT_FP8), combo[3], int'(combo[2:0]) + 1
+                     ));
+      index++;
+    end
+    for (int extra = 0; extra < int'(ExtraJobs); extra++) begin
+      jobs.push_back(make_job(
+                     index, (chance(500) ? FMT_BF16 : FMT_FP8), chance(500), $urandom_range(8, 1)));
+      index++;
+    end
+    fork
+      drive_inputs(jobs);
+      check_jobs(jobs);
+    join
+    $display(
+        "random jobs: %0d, transfers %0d, scores %0d (masked %0d, NaN or infinite %0d, %s %0d)",
+        jobs.size(), transfers_checked, scores_checked, masked_checked, special_checked,
+        "zero or subnormal", tiny_checked);
+
+    // Reset in the middle of a job, then a clean job must follow
+    tail.delete();
+    tail.push_back(make_job(index, FMT_FP8, 1'b1, 8));
+    tail[0].ending = ENDING_NORMAL;
+    tail[0].pages  = (tail[0].pages == 0) ? 1 : tail[0].pages;
+    index++;
+    fork
+      drive_inputs(tail);
+      check_jobs(tail);
+      repeat ($urandom_range(400, 60)) @(posedge clk);
+    join_any
+    disable fork;
+    reset_dut();
+    pages_presented = index;
+
+    jobs.delete();
+    for (int extra = 0; extra < int'(AfterResetJobs); extra++) begin
+      jobs.push_back(make_job(
+                     index, (chance(500) ? FMT_BF16 : FMT_FP8), chance(500), $urandom_range(8, 1)));
+      index++;
+    end
+
+    // Busy fraction of long FP8, G = 8 jobs with no stalls
+    jobs.push_back(make_throughput_job(index, 1'b0));
+    index++;
+    jobs.push_back(make_throughput_job(index, 1'b1));
+    fork
+      drive_inputs(jobs);
+      check_jobs(jobs);
+    join
+    foreach (jobs[i]) begin
+      if (i < int'(AfterResetJobs)) continue;
+      $display("busy fraction, FP8 d = %0d G = 8 over %0d pages: %0.4f (limit %0.2f)", jobs[i].dim,
+               ThroughputPages, job_busy[i], MinBusy);
+      if (job_busy[i] < MinBusy)
+        fail($sformatf("busy fraction %0.4f below %0.2f", job_busy[i], MinBusy));
+    end
+
+    $display("total: transfers %0d, scores %0d, errors %0d", transfers_checked, scores_checked,
+             errors);
+    if (errors != 0) $fatal(1, "score unit test FAILED with %0d errors", errors);
+    $display("score unit test PASSED");
+    $finish;
+  end
+
+endmodule
