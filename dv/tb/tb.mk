@@ -1,0 +1,46 @@
+TB_BUILD := $(BUILD)/tb
+TB_BIN   := $(TB_BUILD)/obj/Vrpa_tb_top
+TB_RTL_F ?= $(SIM_F)
+TB_LIST  := dv/tests/top_tests.list
+
+TB_SV := dv/tb/rpa_tb_ctrl_if.sv dv/tb/rpa_tb_port_cfg_if.sv dv/tb/rpa_tb_pkg.sv \
+  dv/tests/rpa_tb_tests_pkg.sv dv/tb/rpa_tb_axi_mem.sv dv/tb/rpa_tb_top.sv
+TB_CPP := dv/tb/rpa_tb_mem.cpp dv/model/rpa_model.cpp
+TB_DEPS := $(TB_SV) $(TB_CPP) $(wildcard dv/tb/*.svh dv/tests/*.svh) dv/model/rpa_model.h $(TB_LIST) \
+  $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
+
+.PHONY: tb-build
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_DEPS)
+	mkdir -p $(TB_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps --top-module rpa_tb_top -Mdir $(TB_BUILD)/obj -o Vrpa_tb_top \
+	  -Idv/tb -Idv/tests -CFLAGS -I$(CURDIR)/dv/model -F $(TB_RTL_F) $(TB_SV) $(CURDIR)/dv/tb/rpa_tb_mem.cpp \
+	  $(CURDIR)/dv/model/rpa_model.cpp
+
+# One make target per line of the test list. Every seed runs, a failing
+# seed fails the target, and tests marked f64 check their JSON dumps too.
+tb_seeds = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk '$$1 == "$(1)" { for (i = 3; i <= NF; i++) print $$i }')
+tb_check = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk '$$1 == "$(1)" { print $$2 }')
+
+define TB_TEST_RULE
+.PHONY: top-$(1)
+TOP_TESTS += top-$(1)
+top-$(1): $(TB_BIN)
+	@mkdir -p $(TB_BUILD)/$(1)
+	@rm -f $(TB_BUILD)/$(1)/*.jsonl
+	@for seed in $(call tb_seeds,$(1)); do \
+	  log=$(TB_BUILD)/$(1)/seed$$$$seed.log; \
+	  echo "top-$(1): seed $$$$seed"; \
+	  if ! $(TB_BIN) +TEST=$(1) +verilator+seed+$$$$seed +verilator+rand+reset+2 \
+	      +JSON=$(TB_BUILD)/$(1)/seed$$$$seed.jsonl > $$$$log 2>&1; then \
+	    tail -n 40 $$$$log; echo "top-$(1): seed $$$$seed FAILED"; exit 1; \
+	  fi; \
+	  grep -E '^(TARGET|PERF|TEST)' $$$$log; \
+	done
+	$(if $(filter f64,$(call tb_check,$(1))),$(PYTHON) dv/model/f64_check.py $(TB_BUILD)/$(1)/*.jsonl \
+	  --report $(TB_BUILD)/$(1)/f64_report.txt)
+endef
+
+TB_TEST_NAMES := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF { print $$1 }')
+$(foreach test,$(TB_TEST_NAMES),$(eval $(call TB_TEST_RULE,$(test))))
