@@ -1,0 +1,1 @@
+rpa_value_acc_chk.sv

@@ -1,0 +1,150 @@
+// Accumulator RAM with its read-modify-write pipeline for partial and merge updates.
+module rpa_value_update
+  import rpa_pkg::*;
+#(
+    localparam int unsigned Flight = ScaleAddLatency + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // UPDATE REQUEST
+    input logic                     update_valid,
+    input logic                     update_read,   // the update needs the old row
+    input logic                     update_merge,  // shift applies to the merge input
+    input logic   [AccRowWidth-1:0] update_row,
+    input shift_t                   update_shift,
+    input data_t                    update_data,   // merge input
+
+    // PARTIALS, ONE CYCLE AFTER THE REQUEST
+    input fp32_t [AccPerRow-1:0] sums,
+
+    // WRITE-BACK READ PORT
+    input  logic                    read_enable,
+    input  logic  [AccRowWidth-1:0] read_row,
+    output data_t                   read_data,
+
+    // UPDATES IN FLIGHT
+    output logic [   Flight-1:0]                  flight_valid,
+    output logic [   Flight-1:0][AccRowWidth-1:0] flight_row,
+    output logic [AccPerRow-1:0]                  result_valid
+);
+
+  localparam int unsigned WriteStage = Flight - 1;
+  localparam fp32_t NegativeZero = 32'h8000_0000;
+
+  logic ram_re;
+  logic [AccRowWidth-1:0] ram_raddr;
+  fp32_t [AccPerRow-1:0] ram_rdata;
+  logic ram_we;
+  logic [AccRowWidth-1:0] ram_waddr;
+  fp32_t [AccPerRow-1:0] ram_wdata;
+
+  logic operand_read;
+  logic operand_merge;
+  shift_t operand_shift;
+  fp32_t [AccPerRow-1:0] operand_data;
+  logic read_pending;
+
+  fp32_t [AccPerRow-1:0] results;
+  logic [AccPerRow-1:0] keep_sign;
+  logic [ScaleAddLatency-1:0][AccPerRow-1:0] keep_sign_q;
+
+  // RAM READ PORT
+  // Write-back reads take the port outright. They come only while no update is in flight.
+  assign ram_re = read_enable || (update_valid && update_read);
+  assign ram_raddr = read_enable ? read_row : update_row;
+
+  rpa_ram_1r1w #(
+      .Depth(AccRows),
+      .Width(DataWidth)
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else begin
+      read_pending <= read_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending) read_data <= ram_rdata;
+  end
+
+  // STAGE PIPELINE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_valid <= '0;
+    end else begin
+      flight_valid <= {flight_valid[Flight-2:0], update_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flight_row <= {flight_row[Flight-2:0], update_row};
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid) begin
+      operand_read  <= update_read;
+      operand_merge <= update_merge;
+      operand_shift <= update_shift;
+    end
+    if (update_valid && update_merge) operand_data <= update_data;
+  end
+
+  // SCALED ADDS
+  for (genvar elem = 0; elem < AccPerRow; elem++) begin : g_add
+    fp32_t old_value;
+    fp32_t new_value;
+
+    assign old_value = operand_read ? ram_rdata[elem] : Fp32PosZero;
+    assign new_value = operand_merge ? operand_data[elem] : sums[elem];
+
+    rpa_fp32_scale_add u_scale_add (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (flight_valid[0]),
+        .a        (old_value),
+        .ka       (operand_merge ? '0 : operand_shift),
+        .b        (new_value),
+        .kb       (operand_merge ? operand_shift : '0),
+        .out_valid(result_valid[elem]),
+        .result   (results[elem])
+    );
+  end
+
+  // FRESH NEGATIVE ZERO
+  // A fresh row takes its partial through the adder with a zero addend. That is
+  // exact for every partial except -0 (a negative partial that underflowed),
+  // which the adder returns as +0, and the sign is put back at the write.
+  always_comb begin
+    for (int elem = 0; elem < AccPerRow; elem++) begin
+      keep_sign[elem] = !operand_merge && !operand_read && (sums[elem] == NegativeZero);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    keep_sign_q <= {keep_sign_q[ScaleAddLatency-2:0], keep_sign};
+  end
+
+  // WRITE
+  assign ram_we = flight_valid[WriteStage];
+  assign ram_waddr = flight_row[WriteStage];
+
+  always_comb begin
+    for (int elem = 0; elem < AccPerRow; elem++) begin
+      ram_wdata[elem] = results[elem]
+          | (keep_sign_q[ScaleAddLatency-1][elem] ? NegativeZero : Fp32PosZero);
+    end
+  end
+
+endmodule
