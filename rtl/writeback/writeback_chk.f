@@ -1,0 +1,1 @@
+rpa_merge_wb_chk.sv

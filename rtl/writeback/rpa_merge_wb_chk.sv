@@ -1,0 +1,316 @@
+// Write-back checks: AXI write rules, link handshakes and job completion.
+module rpa_merge_wb_chk
+  import rpa_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // COMPUTE JOB
+    input logic active,
+    input logic done,
+    input err_e done_err,
+
+    // LINKS
+    input logic                                                        head_valid,
+    input logic                                                        head_ready,
+    input logic [$bits(mark_e)+TagWidth+NumHeads*(RunMaxWidth+34)-1:0] head_payload,
+    input logic                                                        partial_valid,
+    input logic                                                        partial_ready,
+    input logic [                $bits(mark_e)+TagWidth+DataWidth-1:0] partial_payload,
+    input logic                                                        event_valid,
+    input logic                                                        event_ready,
+    input logic [                          $bits(mark_e)+TagWidth-1:0] event_payload,
+    input logic                                                        add_valid,
+    input logic                                                        add_ready,
+    input logic [                  AccRowWidth+DataWidth+ShiftWidth:0] add_payload,
+    input logic                                                        acc_ren,
+    input logic                                                        acc_busy,
+
+    // AXI4 WRITE
+    input logic                 awvalid,
+    input logic                 awready,
+    input logic [  IdWidth-1:0] awid,
+    input logic [AddrWidth-1:0] awaddr,
+    input logic [          7:0] awlen,
+    input logic [          2:0] awsize,
+    input logic [          1:0] awburst,
+    input logic [          3:0] awcache,
+    input logic [          2:0] awprot,
+    input logic                 wvalid,
+    input logic                 wready,
+    input logic [DataWidth-1:0] wdata,
+    input logic [StrbWidth-1:0] wstrb,
+    input logic                 wlast,
+    input logic                 bvalid,
+    input logic                 bready,
+    input logic [  IdWidth-1:0] bid,
+    input logic [          1:0] bresp,
+
+    // INTERNAL
+    input logic beat_push,
+    input logic beat_room,
+    input logic header_push,
+    input logic row_push
+);
+
+  localparam int unsigned TrackDepth = 8;
+  localparam int unsigned TrackWidth = $clog2(TrackDepth);
+  localparam int unsigned OpenWidth = 4;
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned BoundaryBeats = 8;
+
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic [OpenWidth-1:0] open_bursts;
+  logic [7:0] burst_len[TrackDepth];
+  logic [TrackWidth-1:0] len_head;
+  logic [TrackWidth-1:0] len_tail;
+  logic [TrackWidth:0] len_count;
+  logic [7:0] beat_index;
+  logic have_next;
+  logic [AddrWidth-1:0] next_addr;
+  logic done_seen;
+
+  assign aw_fire = awvalid && awready;
+  assign w_fire  = wvalid && wready;
+  assign b_fire  = bvalid && bready;
+
+  // HANDSHAKES
+  rpa_handshake_chk #(
+      .Width(IdWidth + AddrWidth + 8 + 3 + 2 + 4 + 3)
+  ) u_aw_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (awvalid),
+      .ready  (awready),
+      .payload({awid, awaddr, awlen, awsize, awburst, awcache, awprot})
+  );
+
+  rpa_handshake_chk #(
+      .Width(DataWidth + StrbWidth + 1)
+  ) u_w_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (wvalid),
+      .ready  (wready),
+      .payload({wdata, wstrb, wlast})
+  );
+
+  rpa_handshake_chk #(
+      .Width(IdWidth + 2)
+  ) u_b_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (bvalid),
+      .ready  (bready),
+      .payload({bid, bresp})
+  );
+
+  rpa_handshake_chk #(
+      .Width($bits(head_payload))
+  ) u_head_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (head_valid),
+      .ready  (head_ready),
+      .payload(head_payload)
+  );
+
+  rpa_handshake_chk #(
+      .Width($bits(partial_payload))
+  ) u_partial_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (partial_valid),
+      .ready  (partial_ready),
+      .payload(partial_payload)
+  );
+
+  rpa_handshake_chk #(
+      .Width($bits(event_payload))
+  ) u_event_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (event_valid),
+      .ready  (event_ready),
+      .payload(event_payload)
+  );
+
+  rpa_handshake_chk #(
+      .Width($bits(add_payload))
+  ) u_add_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (add_valid),
+      .ready  (add_ready),
+      .payload(add_payload)
+  );
+
+  // RESET VALUES
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !bready);
+
+  bready_outside_reset :
+  assert property (@(posedge clk) rst_n |-> bready);
+
+  // AW FIELDS
+  aw_fixed_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> awid == '0 && awsize == 3'($clog2(
+      BeatBytes
+  )) && awburst == 2'b01 && awcache == 4'b0011 && awprot == '0);
+
+  aw_within_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> awaddr[BeatShift-1:0] == '0 && awlen < 8'(BoundaryBeats)
+          && 9'(awaddr[BeatShift+:3]) + 9'(awlen) < 9'(BoundaryBeats));
+
+  w_all_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+
+  // OUTSTANDING BURSTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_bursts <= '0;
+    end else begin
+      open_bursts <= open_bursts + OpenWidth'(aw_fire) - OpenWidth'(b_fire);
+    end
+  end
+
+  outstanding_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) open_bursts <= OpenWidth'(MaxWriteBursts));
+
+  b_only_when_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> open_bursts != '0);
+
+  // W BEATS AGAINST THEIR AW
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      len_head   <= '0;
+      len_tail   <= '0;
+      len_count  <= '0;
+      beat_index <= '0;
+    end else begin
+      if (aw_fire) begin
+        burst_len[len_tail] <= awlen;
+        len_tail <= len_tail + 1'b1;
+      end
+      if (w_fire) begin
+        if (wlast) begin
+          beat_index <= '0;
+          len_head   <= len_head + 1'b1;
+        end else begin
+          beat_index <= beat_index + 1'b1;
+        end
+      end
+      len_count <= len_count + (TrackWidth + 1)'(aw_fire) - (TrackWidth + 1)'(w_fire && wlast);
+    end
+  end
+
+  w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> len_count != '0);
+
+  w_last_matches_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid && len_count != '0 |-> wlast == (beat_index == burst_len[len_head]));
+
+  // ADDRESS ORDER
+  always_ff @(posedge clk) begin
+    if (!rst_n || done) begin
+      have_next <= 1'b0;
+    end else if (aw_fire) begin
+      have_next <= 1'b1;
+      next_addr <= awaddr + AddrWidth'({awlen, BeatShift'(0)}) + AddrWidth'(BeatBytes);
+    end
+  end
+
+  aw_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && have_next |-> awaddr == next_addr);
+
+  // COMPLETION
+  always_ff @(posedge clk) begin
+    if (!rst_n || !active) begin
+      done_seen <= 1'b0;
+    end else if (done) begin
+      done_seen <= 1'b1;
+    end
+  end
+
+  done_while_active :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> active);
+
+  one_done_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !done_seen);
+
+  done_error_code :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> done_err != ERR_DESC);
+
+  done_after_last_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |-> open_bursts == '0 && !awvalid && !wvalid);
+
+  // ACCUMULATOR ACCESS
+  read_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_ren |-> !acc_busy && !add_valid);
+
+  // BEAT QUEUE
+  push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room);
+
+  one_push_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(header_push && row_push));
+
+endmodule
+
+bind rpa_merge_wb rpa_merge_wb_chk u_merge_wb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .active(compute_job.active),
+    .done(compute_job.done),
+    .done_err(compute_job.done_err),
+    .head_valid(head_state.valid),
+    .head_ready(head_state.ready),
+    .head_payload({
+      head_state.mark,
+      head_state.tag,
+      head_state.runmax,
+      head_state.sum,
+      head_state.empty,
+      head_state.poison
+    }),
+    .partial_valid(partial_in.valid),
+    .partial_ready(partial_in.ready),
+    .partial_payload({partial_in.mark, partial_in.tag, partial_in.data}),
+    .event_valid(acc.evalid),
+    .event_ready(acc.eready),
+    .event_payload({acc.emark, acc.etag}),
+    .add_valid(acc.avalid),
+    .add_ready(acc.aready),
+    .add_payload({acc.arow, acc.adata, acc.ashift, acc.afresh}),
+    .acc_ren(acc.ren),
+    .acc_busy(acc.busy),
+    .awvalid(awvalid),
+    .awready(awready),
+    .awid(awid),
+    .awaddr(awaddr),
+    .awlen(awlen),
+    .awsize(awsize),
+    .awburst(awburst),
+    .awcache(awcache),
+    .awprot(awprot),
+    .wvalid(wvalid),
+    .wready(wready),
+    .wdata(wdata),
+    .wstrb(wstrb),
+    .wlast(wlast),
+    .bvalid(bvalid),
+    .bready(bready),
+    .bid(bid),
+    .bresp(bresp),
+    .beat_push(u_stream.push),
+    .beat_room(u_stream.unused_fifo_ready),
+    .header_push(u_stream.header_push),
+    .row_push(u_stream.round_valid || (&u_stream.mul_valid))
+);
