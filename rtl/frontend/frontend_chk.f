@@ -1,0 +1,1 @@
+rpa_cmd_frontend_chk.sv

@@ -1,1 +1,3 @@
+rpa_page_walker_pipe.sv
+rpa_page_walker_queue.sv
 rpa_page_walker.sv

@@ -1,0 +1,1 @@
+rpa_page_walker_chk.sv
