@@ -122,11 +122,11 @@ The truncation in step 2 is the only loss before the single rounding.
      - 8
    * - page sum of probabilities
      - 16 tokens
-     - 16 bits (probability)
+     - 22 bits (probability)
      - 4
    * - value partial sum
      - 16 tokens
-     - 24 bits (probability times value)
+     - 30 bits (probability times value)
      - 4
 
 Scores
@@ -159,21 +159,21 @@ order, as follows.
    Otherwise ``m' = max(m, c)`` and the shift is ``min(m' - m, 511)``. The
    empty bit is cleared and m becomes ``m'``.
 4. Probabilities. A token with score minus infinity has probability exactly
-   zero. For any other score s, ``X = floor(s * 2^16) - m' * 2^16``, computed
-   exactly; X above 0 is set to 0. If ``X < -255 * 2^16`` the probability is
-   exactly zero. Otherwise ``n = floor(X / 2^16)`` (from -255 to 0),
-   ``f = X - n * 2^16`` (16 bits), ``j = f >> 10`` and ``r = f mod 1024``,
+   zero. For any other score s, ``X = floor(s * 2^22) - m' * 2^22``, computed
+   exactly; X above 0 is set to 0. If ``X < -255 * 2^22`` the probability is
+   exactly zero. Otherwise ``n = floor(X / 2^22)`` (from -255 to 0),
+   ``f = X - n * 2^22`` (22 bits), ``j = f >> 16`` and ``r = f mod 2^16``,
    and
 
    - ``T[j] = round(2^(j / 64) * 2^23)`` for j = 0 to 63, rounded half away
      from zero;
-   - ``Q = 2^24 + ((r * 45426) >> 8) + ((r * r * 15743) >> 24)``;
-   - ``P = min((T[j] * Q) >> 32, 65535)``.
+   - ``Q = 2^24 + ((r * 45426) >> 14) + ((r * r * 15743) >> 36)``;
+   - ``P = min((T[j] * Q) >> 26, 2^22 - 1)``.
 
-   The probability is ``P * 2^(n - 15)``, a 16-bit significand and an
-   exponent from -270 to -15.
+   The probability is ``P * 2^(n - 21)``, a 22-bit significand and an
+   exponent from -276 to -21.
 5. Page sum. ``sum`` is the aligned sum of the page's 16 probabilities as
-   lanes (sign 0, M = P, E = n - 15; zero probabilities are zero lanes).
+   lanes (sign 0, M = P, E = n - 21; zero probabilities are zero lanes).
 6. Running sum. ``l = sum`` if the page is fresh, otherwise
    ``l = scale_add(l, shift, sum, 0)``.
 
@@ -188,7 +188,7 @@ Each head h keeps d FP32 accumulators ``acc[h][j]``. For every page and every
 element j, the value partial ``y`` is the aligned sum over the page's 16
 tokens of the lanes ``p_t * v[t][j]``: a token with probability zero is a zero
 lane, whatever its value holds (NaN and infinity included), and any other
-token gives the product of the probability (sign 0, M = P, E = n - 15) and the
+token gives the product of the probability (sign 0, M = P, E = n - 21) and the
 decoded value element, with the product rule above (a NaN value gives NaN, an
 infinite value an infinity). Then
 
@@ -249,7 +249,11 @@ ulp. ``dv/model/f64_check.py`` measures this on every normalized job that the
 tests check, and the README gives the figure with the make target that
 measured it.
 
-The per-token error of the 16-bit probability (the 2^-16 step of X and the
-truncation of P) is about 2^-15. It is multiplied by the cancellation ratio
-``sum |p v| / |sum p v|`` of an output element, so elements whose values
-cancel to a few thousandths of their magnitude can land beyond 4 ulp.
+The error of an output element is the per-token error of its probabilities
+times the cancellation ratio ``sum |p v| / |sum p v|`` of the element. A
+16-bit probability with a 2^-16 step of X had a per-token error near 2^-15,
+and random jobs then put elements with a ratio above about 7,000 beyond 4
+ulp. With 22 bits for both, the probability error falls to the level of the
+FP32 rounding of the score (2^-24 of its magnitude), which no probability
+width removes. An element whose ratio is large enough can therefore still
+land beyond 4 ulp.

@@ -24,6 +24,12 @@ constexpr int32_t kRunMaxMin = -32768;
 constexpr int32_t kRunMaxMax = 32767;
 constexpr uint32_t kScoreFrac = 8;
 constexpr uint32_t kPageFrac = 4;
+constexpr int kScaleBits = 22;  // fraction bits of X
+constexpr int kRemainderBits = 16;
+constexpr int kProbSigBits = 22;
+constexpr int32_t kProbExpOffset = kProbSigBits - 1;
+constexpr uint64_t kProbSigMax = (uint64_t{1} << kProbSigBits) - 1;
+constexpr int kExpMin = 255;
 constexpr uint32_t kBlockBytes = 256;
 constexpr uint32_t kBeatBytes = 32;
 constexpr uint32_t kHeaderReadBytes = 64;
@@ -173,12 +179,12 @@ const std::array<uint32_t, 64> &exp2_table() {
 }
 
 // EXACT CONVERSIONS
-// floor(bits * 2^16) of a finite value, saturated to 2^62 in magnitude
+// floor(bits * 2^22) of a finite value, saturated to 2^62 in magnitude
 int64_t floor_scaled(uint32_t bits) {
   constexpr int64_t kLimit = int64_t{1} << 62;
   const Fp32 value = unpack(bits);
   if (value.sig == 0) return 0;
-  const int shift = value.exp + 16;
+  const int shift = value.exp + kScaleBits;
   int64_t magnitude = 0;
   if (shift >= 0) {
     if (shift > 38) return value.sign ? -kLimit : kLimit;
@@ -585,7 +591,7 @@ Lane prob_lane(const Prob &prob) {
   Lane lane;
   if (prob.zero) return lane;
   lane.sig = prob.sig;
-  lane.exp = -static_cast<int32_t>(prob.nexp) - 15;
+  lane.exp = -static_cast<int32_t>(prob.nexp) - kProbExpOffset;
   return lane;
 }
 
@@ -680,14 +686,15 @@ void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], u
   Lane lanes[kPageTokens];
   for (uint32_t t = 0; t < kPageTokens; ++t) {
     if (masked[t] == kFp32NegInf) continue;
-    const int64_t x = std::min<int64_t>(floor_scaled(masked[t]) - int64_t{runmax} * 65536, 0);
-    if (x < -255 * int64_t{65536}) continue;
-    const int64_t n = x >> 16;
-    const auto f = static_cast<uint32_t>(x - n * 65536);
-    const uint32_t j = f >> 10;
-    const uint64_t r = f & 1023u;
-    const uint64_t q = (uint64_t{1} << 24) + ((r * 45426) >> 8) + ((r * r * 15743) >> 24);
-    const uint64_t p = std::min<uint64_t>((uint64_t{exp2_entry(j)} * q) >> 32, 65535);
+    const int64_t one = int64_t{1} << kScaleBits;
+    const int64_t x = std::min<int64_t>(floor_scaled(masked[t]) - int64_t{runmax} * one, 0);
+    if (x < -kExpMin * one) continue;
+    const int64_t n = x >> kScaleBits;
+    const auto f = static_cast<uint32_t>(x - n * one);
+    const uint32_t j = f >> kRemainderBits;
+    const uint64_t r = f & ((1u << kRemainderBits) - 1);
+    const uint64_t q = (uint64_t{1} << 24) + ((r * 45426) >> 14) + ((r * r * 15743) >> 36);
+    const uint64_t p = std::min<uint64_t>((uint64_t{exp2_entry(j)} * q) >> 26, kProbSigMax);
     probs[t].zero = false;
     probs[t].nexp = static_cast<uint32_t>(-n);
     probs[t].sig = static_cast<uint32_t>(p);
@@ -708,7 +715,7 @@ uint32_t value_partial(const Prob probs[16], const uint8_t *value_elems[16], Fmt
     const Decoded value = fmt == Fmt::Fp8 ? decode_fp8(elem[0]) : decode_bf16(load16(elem));
     Decoded prob;
     prob.sig = probs[t].sig;
-    prob.exp = -static_cast<int32_t>(probs[t].nexp) - 15;
+    prob.exp = -static_cast<int32_t>(probs[t].nexp) - kProbExpOffset;
     lanes[t] = lane_product(prob, value);
   }
   return align_sum(lanes, kPageTokens, kPageFrac);

@@ -75,7 +75,7 @@ Decoded decode_fp8(uint8_t bits);
 
 struct Prob {
   bool zero = true;
-  uint32_t nexp = 0;  // probability = sig * 2^(-nexp - 15)
+  uint32_t nexp = 0;  // probability = sig * 2^(-nexp - 21)
   uint32_t sig = 0;
 };
 

@@ -7,7 +7,11 @@ namespace {
 
 constexpr uint32_t kPageTokens = 16;
 constexpr uint32_t kMaxDim = 128;
-constexpr uint32_t kProbBits = 25;
+constexpr uint32_t kProbSigBits = 22;
+constexpr uint32_t kProbExpBits = 8;
+constexpr uint32_t kProbBits = 1 + kProbExpBits + kProbSigBits;  // zero, nexp, sig
+constexpr uint32_t kLaneSigBits = 32;
+constexpr uint32_t kLaneExpBits = 12;
 
 // Reads width bits (at most 32) from lsb of a packed DPI vector.
 uint32_t field(const svBitVecVal *vec, uint32_t lsb, uint32_t width) {
@@ -33,10 +37,16 @@ void set_field(svBitVecVal *vec, uint32_t lsb, uint32_t width, uint32_t value) {
 rpa::Prob prob_field(const svBitVecVal *probs, uint32_t token) {
   const uint32_t bits = field(probs, kProbBits * token, kProbBits);
   rpa::Prob prob;
-  prob.zero = ((bits >> 24) & 1u) != 0;
-  prob.nexp = (bits >> 16) & 0xffu;
-  prob.sig = bits & 0xffffu;
+  prob.zero = ((bits >> (kProbBits - 1)) & 1u) != 0;
+  prob.nexp = (bits >> kProbSigBits) & ((1u << kProbExpBits) - 1);
+  prob.sig = bits & ((1u << kProbSigBits) - 1);
   return prob;
+}
+
+uint32_t prob_bits(const rpa::Prob &prob) {
+  const uint32_t zero = prob.zero ? 1u << (kProbBits - 1) : 0u;
+  const uint32_t nexp = (prob.nexp & ((1u << kProbExpBits) - 1)) << kProbSigBits;
+  return zero | nexp | (prob.sig & ((1u << kProbSigBits) - 1));
 }
 
 rpa::Fmt format(uint32_t fmt) { return fmt == 0 ? rpa::Fmt::Fp8 : rpa::Fmt::Bf16; }
@@ -95,11 +105,7 @@ void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int
   *poison = state.poison ? 1 : 0;
   *runmax = state.runmax;
   *sum = state.sum;
-  for (uint32_t t = 0; t < kPageTokens; ++t) {
-    const rpa::Prob &prob = page_probs[t];
-    const uint32_t bits = (prob.zero ? 1u << 24 : 0u) | (prob.nexp & 0xffu) << 16 | (prob.sig & 0xffffu);
-    set_field(probs, kProbBits * t, kProbBits, bits);
-  }
+  for (uint32_t t = 0; t < kPageTokens; ++t) set_field(probs, kProbBits * t, kProbBits, prob_bits(page_probs[t]));
   *shift = page_shift;
   *fresh = page_fresh ? 1 : 0;
 }
@@ -124,11 +130,11 @@ unsigned int rpa_dpi_align_sum16(const svBitVecVal *sign, const svBitVecVal *sig
                                  const svBitVecVal *nan, const svBitVecVal *inf, unsigned int frac) {
   rpa::Lane lanes[kPageTokens];
   for (uint32_t i = 0; i < kPageTokens; ++i) {
-    const uint32_t exp_bits = field(exp, 12 * i, 12);
+    const uint32_t exp_bits = field(exp, kLaneExpBits * i, kLaneExpBits);
     lanes[i].sign = field(sign, i, 1) != 0;
     lanes[i].nan = field(nan, i, 1) != 0;
     lanes[i].inf = field(inf, i, 1) != 0;
-    lanes[i].sig = field(sig, 24 * i, 24);
+    lanes[i].sig = field(sig, kLaneSigBits * i, kLaneSigBits);
     lanes[i].exp = static_cast<int32_t>(exp_bits) - ((exp_bits & 0x800u) != 0 ? 4096 : 0);
   }
   return rpa::align_sum(lanes, kPageTokens, frac);

@@ -436,11 +436,17 @@ std::vector<rpa::Lane> random_lanes(size_t count, uint32_t sig_bits, int spread)
   return lanes;
 }
 
+// Lane significand widths of the score, page sum and value partial
+uint32_t random_lane_width() {
+  const uint32_t widths[3] = {16, 22, 30};
+  return widths[random_below(3)];
+}
+
 void check_align_sum() {
   // Lanes within F of the top exponent lose nothing, so the sum is the exactly rounded value
   for (int i = 0; i < 200000; ++i) {
     const uint32_t frac = random_below(2) != 0 ? 4 : 8;
-    const std::vector<rpa::Lane> lanes = random_lanes(16, 24, static_cast<int>(frac));
+    const std::vector<rpa::Lane> lanes = random_lanes(16, random_lane_width(), static_cast<int>(frac));
     double exact = 0.0;
     for (const auto &lane : lanes) exact += (lane.sign ? -1.0 : 1.0) * std::ldexp(lane.sig, lane.exp);
     uint32_t expected = as_bits(static_cast<float>(exact));
@@ -452,7 +458,7 @@ void check_align_sum() {
   // Wider spreads stay within the truncation bound of one unit per lane
   for (int i = 0; i < 100000; ++i) {
     const uint32_t frac = random_below(2) != 0 ? 4 : 8;
-    const std::vector<rpa::Lane> lanes = random_lanes(16, 24, 40);
+    const std::vector<rpa::Lane> lanes = random_lanes(16, random_lane_width(), 40);
     double exact = 0.0;
     int exp_max = -100000;
     for (const auto &lane : lanes) {
@@ -480,6 +486,7 @@ void check_align_sum() {
   // Specials
   std::vector<rpa::Lane> lanes = random_lanes(16, 24, 4);
   lanes[3].inf = true;
+  lanes[3].sign = false;
   check(rpa::align_sum(lanes.data(), 16, 4) == kPosInf, "align_sum special", "+inf");
   lanes[5].inf = true;
   lanes[5].sign = true;
@@ -538,7 +545,7 @@ void check_score() {
 }
 
 double prob_value(const rpa::Prob &prob) {
-  return prob.zero ? 0.0 : std::ldexp(prob.sig, -static_cast<int>(prob.nexp) - 15);
+  return prob.zero ? 0.0 : std::ldexp(prob.sig, -static_cast<int>(prob.nexp) - 21);
 }
 
 void check_softmax() {
@@ -546,7 +553,7 @@ void check_softmax() {
   {
     const uint32_t scores[6] = {0xc06ccccdu, 0xc0a3ef9eu, 0xc04001a3u, 0xc37a8000u, 0xc380f333u, 0xc0600000u};
     const uint32_t nexp[6] = {1, 3, 1, 248, 255, 1};
-    const uint32_t sig[6] = {40341, 60180, 65531, 46340, 35120, 46340};
+    const uint32_t sig[6] = {2581896, 3851528, 4194012, 2965820, 2247681, 2965820};
     uint32_t page[16];
     for (uint32_t t = 0; t < 16; ++t) page[t] = t < 6 ? scores[t] : kNegInf;
     page[7] = 0xc3814000u;
@@ -557,7 +564,7 @@ void check_softmax() {
     bool fresh = false;
     rpa::softmax_page(state, page, probs, shift, fresh);
     bool same = fresh && shift == 0 && state.runmax == -3 && !state.empty && probs[7].zero && !probs[8].zero &&
-                probs[8].nexp == 255 && probs[8].sig == 32768;
+                probs[8].nexp == 255 && probs[8].sig == 2097152;
     for (uint32_t t = 0; t < 6; ++t) same &= !probs[t].zero && probs[t].nexp == nexp[t] && probs[t].sig == sig[t];
     check(same, "softmax directed", "worked page");
 
@@ -621,17 +628,17 @@ void check_softmax() {
       const float value = as_float(scores[t]);
       double expected = 0.0;
       if (!std::isnan(value) && value != INFINITY && value != -INFINITY) {
-        const double x = std::floor(std::ldexp(value, 16)) - std::ldexp(runmax, 16);
-        if (x >= -255.0 * 65536.0) expected = std::exp2(std::min(x, 0.0) / 65536.0);
+        const double x = std::floor(std::ldexp(value, 22)) - std::ldexp(runmax, 22);
+        if (x >= -255.0 * 4194304.0) expected = std::exp2(std::min(x, 0.0) / 4194304.0);
       }
       const double got = prob_value(probs[t]);
       page_sum += got;
-      check((expected == 0.0) == probs[t].zero && std::fabs(got - expected) <= expected * std::ldexp(1.0, -14),
+      check((expected == 0.0) == probs[t].zero && std::fabs(got - expected) <= expected * std::ldexp(1.0, -19),
             "softmax probability", "score %a prob %a expected %a", value, got, expected);
     }
     const double previous = before.empty ? 0.0 : std::ldexp(as_float(before.sum), -static_cast<int>(shift));
     const double expected_sum = previous + page_sum;
-    const double bound = page_sum * std::ldexp(1.0, -15) + expected_sum * std::ldexp(1.0, -22);
+    const double bound = page_sum * std::ldexp(1.0, -20) + expected_sum * std::ldexp(1.0, -22);
     check(std::fabs(as_float(state.sum) - expected_sum) <= bound, "softmax sum", "sum %a expected %a",
           static_cast<double>(as_float(state.sum)), expected_sum);
   }
@@ -648,7 +655,7 @@ void check_value_partial() {
     for (int t = 0; t < 16; ++t) {
       probs[t].zero = random_below(5) == 0;
       probs[t].nexp = random_below(20);
-      probs[t].sig = 32768 + random_below(32768);
+      probs[t].sig = (1u << 21) + random_below(1u << 21);
       std::normal_distribution<double> normal(0.0, 2.0);
       double value = 0.0;
       if (fmt == Fmt::Fp8) {
@@ -666,7 +673,7 @@ void check_value_partial() {
       magnitude = std::max(magnitude, std::fabs(prob_value(probs[t]) * value));
     }
     const double got = as_float(rpa::value_partial(probs, elems, fmt));
-    const double bound = 16 * magnitude * std::ldexp(1.0, -27) + std::ldexp(std::fabs(exact), -23) + 1e-40;
+    const double bound = 16 * magnitude * std::ldexp(1.0, -33) + std::ldexp(std::fabs(exact), -23) + 1e-40;
     check(std::fabs(got - exact) <= bound, "value partial", "got %a, exact %a", got, exact);
   }
 
@@ -676,7 +683,7 @@ void check_value_partial() {
   for (auto &elem : elems) elem = &nan_byte;
   check(rpa::value_partial(probs, elems, Fmt::Fp8) == 0, "value partial special", "zero probabilities mask NaN");
   probs[2].zero = false;
-  probs[2].sig = 40000;
+  probs[2].sig = 2560000;
   check(rpa::value_partial(probs, elems, Fmt::Fp8) == kFp32Nan, "value partial special", "NaN value");
 }
 
@@ -746,7 +753,7 @@ void check_dpi() {
     svBit poison = state.poison;
     int runmax = state.runmax;
     unsigned int sum = state.sum;
-    std::vector<svBitVecVal> packed_probs(13, 0xa5a5a5a5u);
+    std::vector<svBitVecVal> packed_probs(16, 0xa5a5a5a5u);
     unsigned int shift = 99;
     svBit fresh = 1;
     rpa_dpi_softmax_page(&empty, &poison, &runmax, &sum, packed_scores.data(), packed_probs.data(), &shift, &fresh);
@@ -758,9 +765,9 @@ void check_dpi() {
     bool same = empty == state.empty && poison == state.poison && runmax == state.runmax && sum == state.sum &&
                 shift == expected_shift && (fresh != 0) == expected_fresh;
     for (uint32_t t = 0; t < 16; ++t) {
-      const uint64_t bits = unpack(packed_probs, 25 * t, 25);
-      same &= ((bits >> 24) != 0) == probs[t].zero && ((bits >> 16) & 0xff) == probs[t].nexp &&
-              (bits & 0xffff) == probs[t].sig;
+      const uint64_t bits = unpack(packed_probs, 31 * t, 31);
+      same &= ((bits >> 30) != 0) == probs[t].zero && ((bits >> 22) & 0xff) == probs[t].nexp &&
+              (bits & 0x3fffff) == probs[t].sig;
     }
     check(same, "dpi softmax", "page %d", i);
 
@@ -781,19 +788,19 @@ void check_dpi() {
   }
 
   for (int i = 0; i < 20000; ++i) {
-    std::vector<svBitVecVal> sign(1, 0), sig(12, 0), exp(6, 0), nan(1, 0), inf(1, 0);
+    std::vector<svBitVecVal> sign(1, 0), sig(16, 0), exp(6, 0), nan(1, 0), inf(1, 0);
     rpa::Lane lanes[16];
     const int top = static_cast<int>(random_below(4000)) - 2000;
     for (uint32_t lane = 0; lane < 16; ++lane) {
       lanes[lane].sign = random_below(2) != 0;
       lanes[lane].nan = random_below(200) == 0;
       lanes[lane].inf = random_below(200) == 0;
-      lanes[lane].sig = random_u32() & 0xffffffu;
+      lanes[lane].sig = random_u32();
       lanes[lane].exp = std::clamp(top - static_cast<int>(random_below(40)), -2048, 2047);
       pack(sign, lane, 1, lanes[lane].sign);
       pack(nan, lane, 1, lanes[lane].nan);
       pack(inf, lane, 1, lanes[lane].inf);
-      pack(sig, 24 * lane, 24, lanes[lane].sig);
+      pack(sig, 32 * lane, 32, lanes[lane].sig);
       pack(exp, 12 * lane, 12, static_cast<uint32_t>(lanes[lane].exp) & 0xfffu);
     }
     const uint32_t frac = random_below(2) != 0 ? 4 : 8;

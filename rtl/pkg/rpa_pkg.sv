@@ -47,7 +47,7 @@ package rpa_pkg;
   localparam int unsigned ShiftWidth = 9;
   localparam int unsigned ShiftMax = (1 << ShiftWidth) - 1;
   localparam int unsigned RunMaxWidth = 16;
-  localparam int unsigned ProbSigWidth = 16;
+  localparam int unsigned ProbSigWidth = 22;
   localparam int unsigned ProbExpWidth = 8;
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -146,7 +146,7 @@ package rpa_pkg;
     row_t        last;
   } rd_cmd_t;
 
-  // PROBABILITY VALUE: sig * 2^(-nexp - 15), or exactly zero
+  // PROBABILITY VALUE: sig * 2^(-nexp - 21), or exactly zero
   typedef struct packed {
     logic                      zero;
     logic [ProbExpWidth-1:0]   nexp;

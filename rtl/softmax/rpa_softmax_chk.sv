@@ -26,17 +26,21 @@ module rpa_softmax_chk
     input fp32_t score1,
 
     // P TILES
-    input logic                  tile_we,
-    input logic                  tile_wbuf,
-    input head_t                 tile_whead,
-    input logic                  tile_wpair,
-    input logic                  tile_valid,
-    input logic                  tile_ready,
-    input mark_e                 tile_mark,
-    input tag_t                  tile_tag,
-    input logic                  tile_buffer,
-    input shift_t [NumHeads-1:0] tile_shift,
-    input logic   [NumHeads-1:0] tile_fresh,
+    input logic                      tile_we,
+    input logic                      tile_wbuf,
+    input head_t                     tile_whead,
+    input logic                      tile_wpair,
+    input logic                      tile_zero0,
+    input logic                      tile_zero1,
+    input logic   [ProbSigWidth-1:0] tile_sig0,
+    input logic   [ProbSigWidth-1:0] tile_sig1,
+    input logic                      tile_valid,
+    input logic                      tile_ready,
+    input mark_e                     tile_mark,
+    input tag_t                      tile_tag,
+    input logic                      tile_buffer,
+    input shift_t [    NumHeads-1:0] tile_shift,
+    input logic   [    NumHeads-1:0] tile_fresh,
 
     // HEAD STATE
     input logic                   state_valid,
@@ -181,6 +185,14 @@ module rpa_softmax_chk
   handoff_of_done_tile :
   assert property (@(posedge clk) disable iff (!rst_n) tile_handoff |-> tile_done[tile_buffer]);
 
+  // PROBABILITY FORMAT
+  // T[j] is at least 2^23 and Q at least 2^24, so every live probability
+  // leaves the exponential with its top significand bit set.
+  live_prob_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_we |-> (tile_zero0 || tile_sig0[ProbSigWidth-1])
+          && (!tile_wpair || tile_zero1 || tile_sig1[ProbSigWidth-1]));
+
   // MARKERS AND PAGE COUNTS
   logic page_open;
   logic tile_marker_due;
@@ -272,6 +284,10 @@ bind rpa_softmax rpa_softmax_chk u_softmax_chk (
     .tile_wbuf    (prob_tiles.wbuf),
     .tile_whead   (prob_tiles.whead),
     .tile_wpair   (prob_tiles.wpair),
+    .tile_zero0   (prob_tiles.wprob0.zero),
+    .tile_zero1   (prob_tiles.wprob1.zero),
+    .tile_sig0    (prob_tiles.wprob0.sig),
+    .tile_sig1    (prob_tiles.wprob1.sig),
     .tile_valid   (prob_tiles.valid),
     .tile_ready   (prob_tiles.ready),
     .tile_mark    (prob_tiles.mark),

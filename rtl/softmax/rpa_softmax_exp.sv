@@ -1,4 +1,4 @@
-// Base-2 exponentials of scores against their heads' running maxima, as 16-bit probabilities.
+// Base-2 exponentials of scores against their heads' running maxima, as 22-bit probabilities.
 module rpa_softmax_exp
   import rpa_pkg::*;
 #(
@@ -16,7 +16,7 @@ module rpa_softmax_exp
     output prob_t   [    Lanes-1:0] prob
 );
 
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 9;
 
   // SCORE FORMAT
   localparam int unsigned SigBits = 24;
@@ -24,20 +24,20 @@ module rpa_softmax_exp
   localparam int unsigned FieldBits = 8;
   localparam logic [FieldBits-1:0] FieldMax = '1;
 
-  // Scores of 2^16 and above saturate, and scores below 2^-17 only decide
+  // Scores of 2^16 and above saturate, and scores below 2^-23 only decide
   // between floor values 0 and -1.
-  localparam int unsigned ScaleBits = 16;
+  localparam int unsigned ScaleBits = 22;
+  localparam int unsigned IntBits = 38;
   localparam logic [FieldBits-1:0] FieldSaturate = 8'd143;
   localparam logic [FieldBits-1:0] FieldNoShift = 8'd142;
-  localparam logic [FieldBits-1:0] FieldTiny = 8'd110;
-  localparam int unsigned IntBits = 32;
+  localparam logic [FieldBits-1:0] FieldTiny = FieldNoShift - FieldBits'(IntBits);
   localparam int unsigned ScaleShiftWidth = 6;
   localparam int unsigned FixedBits = IntBits + 2;
   localparam int unsigned DiffBits = FixedBits + 1;
 
   // PROBABILITY STEP
   localparam int unsigned IndexBits = 6;
-  localparam int unsigned RemainderBits = 10;
+  localparam int unsigned RemainderBits = ScaleBits - IndexBits;
   localparam int unsigned MinExponent = 255;
   localparam int unsigned LinearCoeff = 45426;
   localparam int unsigned LinearCoeffBits = 16;
@@ -45,15 +45,17 @@ module rpa_softmax_exp
   localparam int unsigned QuadCoeffBits = 14;
   localparam int unsigned LinearBits = RemainderBits + LinearCoeffBits;
   localparam int unsigned SquareBits = 2 * RemainderBits;
-  localparam int unsigned QuadBits = SquareBits + QuadCoeffBits;
-  localparam int unsigned LinearShift = 8;
-  localparam int unsigned QuadShift = 24;
+  localparam int unsigned SquareHalfBits = RemainderBits;
+  localparam int unsigned QuadHalfBits = SquareHalfBits + QuadCoeffBits;
+  localparam int unsigned LinearShift = 14;
+  localparam int unsigned QuadShift = 36;
+  localparam int unsigned QuadOutBits = SquareBits + QuadCoeffBits - QuadShift;
   localparam int unsigned TableBits = 24;
   localparam int unsigned PolyBits = 25;
   localparam int unsigned PolyLowBits = 13;
   localparam int unsigned PolyHighBits = PolyBits - PolyLowBits;
   localparam int unsigned ProductBits = TableBits + PolyBits;
-  localparam int unsigned ProductShift = 32;
+  localparam int unsigned ProductShift = 26;
 
   typedef logic signed [FixedBits-1:0] fixed_t;
   typedef logic signed [DiffBits-1:0] diff_t;
@@ -62,7 +64,7 @@ module rpa_softmax_exp
   logic [Stages-1:0][SideWidth-1:0] side_q;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    // STAGE 1: SCALE BY 2^16
+    // STAGE 1: SCALE BY 2^22
     logic [FieldBits-1:0] field;
     logic [FracBits-1:0] frac;
     logic [SigBits-1:0] sig;
@@ -181,90 +183,119 @@ module rpa_softmax_exp
       square_q4 <= square_d4;
     end
 
-    // STAGE 5: TABLE AND QUADRATIC TERM
+    // STAGE 5: TABLE AND QUADRATIC HALVES
     logic [TableBits-1:0] table_d5;
-    logic [ QuadBits-1:0] quad_d5;
+    logic [QuadHalfBits-1:0] quad_high_d5;
+    logic [QuadHalfBits-1:0] quad_low_d5;
 
     rpa_exp2_table u_table (
         .index(index_q4),
         .value(table_d5)
     );
 
-    assign quad_d5 = QuadBits'(square_q4) * QuadBits'(QuadCoeff);
+    assign quad_high_d5 = QuadHalfBits'(square_q4[SquareBits-1-:SquareHalfBits])
+        * QuadHalfBits'(QuadCoeff);
+    assign quad_low_d5 = QuadHalfBits'(square_q4[SquareHalfBits-1:0]) * QuadHalfBits'(QuadCoeff);
 
     logic zero_q5;
     logic [ProbExpWidth-1:0] nexp_q5;
     logic [TableBits-1:0] table_q5;
     logic [LinearBits-LinearShift-1:0] linear_q5;
-    logic [QuadBits-QuadShift-1:0] quad_q5;
+    logic [QuadHalfBits-1:0] quad_high_q5;
+    logic [QuadHalfBits-1:0] quad_low_q5;
 
     always_ff @(posedge clk) begin
-      zero_q5   <= zero_q4;
-      nexp_q5   <= nexp_q4;
-      table_q5  <= table_d5;
-      linear_q5 <= (LinearBits - LinearShift)'(linear_q4 >> LinearShift);
-      quad_q5   <= (QuadBits - QuadShift)'(quad_d5 >> QuadShift);
+      zero_q5      <= zero_q4;
+      nexp_q5      <= nexp_q4;
+      table_q5     <= table_d5;
+      linear_q5    <= (LinearBits - LinearShift)'(linear_q4 >> LinearShift);
+      quad_high_q5 <= quad_high_d5;
+      quad_low_q5  <= quad_low_d5;
     end
 
-    // STAGE 6: POLYNOMIAL
-    // Q = 2^24 + two terms whose sum stays far below 2^24, so the leading one is
-    // placed by concatenation.
-    logic [PolyBits-1:0] poly_d6;
+    // STAGE 6: QUADRATIC TERM
+    // Only the part of the low half above 2^16 is added, because the bits
+    // below it cannot carry into bit 36 of the full product.
+    logic [ QuadHalfBits:0] quad_sum;
+    logic [QuadOutBits-1:0] quad_d6;
 
-    assign poly_d6 = {1'b1, (PolyBits - 1)'(linear_q5) + (PolyBits - 1)'(quad_q5)};
+    assign quad_sum = (QuadHalfBits + 1)'(quad_high_q5)
+        + (QuadHalfBits + 1)'(quad_low_q5 >> SquareHalfBits);
+    assign quad_d6 = QuadOutBits'(quad_sum >> (QuadShift - SquareHalfBits));
 
     logic zero_q6;
     logic [ProbExpWidth-1:0] nexp_q6;
     logic [TableBits-1:0] table_q6;
-    logic [PolyBits-1:0] poly_q6;
+    logic [LinearBits-LinearShift-1:0] linear_q6;
+    logic [QuadOutBits-1:0] quad_q6;
 
     always_ff @(posedge clk) begin
-      zero_q6  <= zero_q5;
-      nexp_q6  <= nexp_q5;
-      table_q6 <= table_q5;
-      poly_q6  <= poly_d6;
+      zero_q6   <= zero_q5;
+      nexp_q6   <= nexp_q5;
+      table_q6  <= table_q5;
+      linear_q6 <= linear_q5;
+      quad_q6   <= quad_d6;
     end
 
-    // STAGE 7: HALF PRODUCTS
-    logic [ TableBits+PolyLowBits-1:0] low_product_d7;
-    logic [TableBits+PolyHighBits-1:0] high_product_d7;
+    // STAGE 7: POLYNOMIAL
+    // Q = 2^24 + two terms whose sum stays far below 2^24, so the leading one is
+    // placed by concatenation.
+    logic [PolyBits-1:0] poly_d7;
 
-    assign low_product_d7 = (TableBits + PolyLowBits)'(table_q6)
-        * (TableBits + PolyLowBits)'(poly_q6[PolyLowBits-1:0]);
-    assign high_product_d7 = (TableBits + PolyHighBits)'(table_q6)
-        * (TableBits + PolyHighBits)'(poly_q6[PolyBits-1:PolyLowBits]);
+    assign poly_d7 = {1'b1, (PolyBits - 1)'(linear_q6) + (PolyBits - 1)'(quad_q6)};
 
     logic zero_q7;
     logic [ProbExpWidth-1:0] nexp_q7;
-    logic [TableBits+PolyLowBits-1:0] low_product_q7;
-    logic [TableBits+PolyHighBits-1:0] high_product_q7;
+    logic [TableBits-1:0] table_q7;
+    logic [PolyBits-1:0] poly_q7;
 
     always_ff @(posedge clk) begin
-      zero_q7         <= zero_q6;
-      nexp_q7         <= nexp_q6;
-      low_product_q7  <= low_product_d7;
-      high_product_q7 <= high_product_d7;
+      zero_q7  <= zero_q6;
+      nexp_q7  <= nexp_q6;
+      table_q7 <= table_q6;
+      poly_q7  <= poly_d7;
     end
 
-    // STAGE 8: COMBINE AND SATURATE
+    // STAGE 8: HALF PRODUCTS
+    logic [ TableBits+PolyLowBits-1:0] low_product_d8;
+    logic [TableBits+PolyHighBits-1:0] high_product_d8;
+
+    assign low_product_d8 = (TableBits + PolyLowBits)'(table_q7)
+        * (TableBits + PolyLowBits)'(poly_q7[PolyLowBits-1:0]);
+    assign high_product_d8 = (TableBits + PolyHighBits)'(table_q7)
+        * (TableBits + PolyHighBits)'(poly_q7[PolyBits-1:PolyLowBits]);
+
+    logic zero_q8;
+    logic [ProbExpWidth-1:0] nexp_q8;
+    logic [TableBits+PolyLowBits-1:0] low_product_q8;
+    logic [TableBits+PolyHighBits-1:0] high_product_q8;
+
+    always_ff @(posedge clk) begin
+      zero_q8         <= zero_q7;
+      nexp_q8         <= nexp_q7;
+      low_product_q8  <= low_product_d8;
+      high_product_q8 <= high_product_d8;
+    end
+
+    // STAGE 9: COMBINE AND SATURATE
     logic [ProductBits-1:0] product;
     logic [ProductBits-ProductShift-1:0] scaled;
-    prob_t prob_d8;
+    prob_t prob_d9;
 
-    assign product = {high_product_q7, PolyLowBits'(0)} + ProductBits'(low_product_q7);
+    assign product = {high_product_q8, PolyLowBits'(0)} + ProductBits'(low_product_q8);
     assign scaled  = (ProductBits - ProductShift)'(product >> ProductShift);
 
     always_comb begin
-      prob_d8 = '{zero: 1'b1, nexp: '0, sig: '0};
-      if (!zero_q7) begin
-        prob_d8.zero = 1'b0;
-        prob_d8.nexp = nexp_q7;
-        prob_d8.sig  = scaled[ProbSigWidth] ? '1 : scaled[ProbSigWidth-1:0];
+      prob_d9 = '{zero: 1'b1, nexp: '0, sig: '0};
+      if (!zero_q8) begin
+        prob_d9.zero = 1'b0;
+        prob_d9.nexp = nexp_q8;
+        prob_d9.sig  = scaled[ProbSigWidth] ? '1 : scaled[ProbSigWidth-1:0];
       end
     end
 
     always_ff @(posedge clk) begin
-      prob[lane] <= prob_d8;
+      prob[lane] <= prob_d9;
     end
   end
 

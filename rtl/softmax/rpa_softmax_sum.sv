@@ -28,7 +28,7 @@ module rpa_softmax_sum
 );
 
   localparam int unsigned LaneExpWidth = 12;
-  localparam int unsigned ProbExpOffset = 15;
+  localparam int unsigned ProbExpOffset = ProbSigWidth - 1;
   localparam int unsigned SumFrac = 4;
   localparam row_t LastToken = row_t'(PageTokens - 1);
 

@@ -105,7 +105,7 @@ extern "C" uint32_t arith_ref_align_sum16(const svBitVecVal *sign, const svBitVe
   bool lane_present[kLanes];
   for (int lane = 0; lane < kLanes; ++lane) {
     svBitVecVal word = 0;
-    svGetPartselBit(&word, sig, 24 * lane, 24);
+    svGetPartselBit(&word, sig, 32 * lane, 32);
     lane_sig[lane] = word;
     svGetPartselBit(&word, exp, 12 * lane, 12);
     lane_exp[lane] = static_cast<int>(word << 20) >> 20;

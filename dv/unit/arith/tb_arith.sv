@@ -14,7 +14,7 @@ module tb_arith;
   );
   import "DPI-C" function int unsigned rpa_dpi_align_sum16(
     input bit [15:0] sign,
-    input bit [383:0] sig,
+    input bit [511:0] sig,
     input bit [191:0] exp,
     input bit [15:0] nan,
     input bit [15:0] infinity,
@@ -39,7 +39,7 @@ module tb_arith;
   );
   import "DPI-C" function int unsigned arith_ref_align_sum16(
     input bit [15:0] sign,
-    input bit [383:0] sig,
+    input bit [511:0] sig,
     input bit [191:0] exp,
     input bit [15:0] nan,
     input bit [15:0] infinity,
@@ -376,7 +376,7 @@ module tb_arith;
   end
 
   // ALIGNED SUMS
-  localparam int unsigned SumSigWidths[SumConfigs] = '{24, 16, 16};
+  localparam int unsigned SumSigWidths[SumConfigs] = '{30, 22, 16};
   localparam int unsigned SumFracs[SumConfigs] = '{4, 4, 8};
 
   int unsigned sum_checked[SumConfigs];
@@ -446,7 +446,7 @@ module tb_arith;
         in_valid <= 1'b0;
         if (sent < SumVectors && $urandom_range(7) != 0) begin
           bit [15:0] signs;
-          bit [383:0] sigs;
+          bit [511:0] sigs;
           bit [191:0] exps;
           bit [15:0] nans;
           bit [15:0] infs;
@@ -487,12 +487,12 @@ module tb_arith;
             if (exponent < -2048) exponent = -2048;
             signs[lane] = all_positive ? 1'b0 : 1'($urandom);
             if (cancel && lane % 2 == 1) begin
-              sig = SigWidth'(sigs[24*(lane-1)+:24]);
+              sig = SigWidth'(sigs[32*(lane-1)+:32]);
               exponent = int'($signed(exps[12*(lane-1)+:12]));
               signs[lane] = ~signs[lane-1];
               if (lane == 1 && $urandom_range(1) == 0) sig = sig ^ SigWidth'(1);
             end
-            sigs[24*lane+:24] = 24'(sig);
+            sigs[32*lane+:32] = 32'(sig);
             exps[12*lane+:12] = 12'(exponent);
           end
           pick = $urandom_range(49);
@@ -506,8 +506,8 @@ module tb_arith;
           entry.due = cycle + AlignSumLatency + 1;
           entry.expected = rpa_dpi_align_sum16(signs, sigs, exps, nans, infs, Frac);
           entry.host = arith_ref_align_sum16(signs, sigs, exps, nans, infs, Frac);
-          entry.stimulus = $sformatf("sign %04h nan %04h inf %04h sig %096h exp %048h", signs, nans,
-                                     infs, sigs, exps);
+          entry.stimulus = $sformatf("sign %04h nan %04h inf %04h sig %0128h exp %048h", signs,
+                                     nans, infs, sigs, exps);
           if (nans != '0 || infs != '0) sum_specials[config_index]++;
           else if (entry.host == Fp32PosZero && cancel) sum_cancels[config_index]++;
           else if (entry.host[30:23] == 8'h00 && entry.host[22:0] != '0)
@@ -519,7 +519,7 @@ module tb_arith;
           lane_nan  <= nans;
           lane_inf  <= infs;
           for (int lane = 0; lane < SumLanes; lane++) begin
-            lane_sig[lane] <= SigWidth'(sigs[24*lane+:24]);
+            lane_sig[lane] <= SigWidth'(sigs[32*lane+:32]);
             lane_exp[lane] <= exps[12*lane+:12];
           end
           sent++;

@@ -1,6 +1,9 @@
 module tb_softmax;
   import rpa_pkg::*;
 
+  localparam int unsigned ProbBits = $bits(prob_t);
+  localparam int unsigned ProbVectorBits = PageTokens * ProbBits;
+
   // REFERENCE MODEL
   import "DPI-C" function void rpa_dpi_softmax_page(
     inout bit empty,
@@ -8,20 +11,24 @@ module tb_softmax;
     inout int runmax,
     inout int unsigned sum,
     input bit [511:0] scores,
-    output bit [399:0] probs,
+    output bit [ProbVectorBits-1:0] probs,
     output int unsigned shift,
     output bit fresh
   );
   import "DPI-C" function int unsigned softmax_tb_fp32(input real value);
   import "DPI-C" function int unsigned softmax_tb_exp2_entry(input int unsigned index);
 
-  localparam int unsigned ProbBits = 25;
   localparam int unsigned CycleLimit = 3000000;
   localparam int unsigned ReportLimit = 20;
   localparam int unsigned RandomJobs = 120;
   localparam int unsigned ThroughputPages = 40;
   localparam fp32_t PosInf = Fp32PosInf;
   localparam fp32_t NegInf = Fp32NegInf;
+
+  // The largest significand that the probability step reaches is 2^22 - 2
+  // (X = -1 mod 2^22). The clamp at 2^22 - 1 never acts, so coverage asks for
+  // the top of the reachable range instead.
+  localparam int unsigned TopProbSig = (1 << ProbSigWidth) - 2;
 
   typedef enum int unsigned {
     PATTERN_RANDOM,
@@ -148,7 +155,7 @@ module tb_softmax;
       2: return {1'($urandom), 8'h00, 23'($urandom)};
       3: return fp32_of(uniform(-1.0, 1.0) * (2.0 ** -$urandom_range(30)));
       4: return fp32_of(uniform(-0.99, 0.99));
-      default: return fp32_of(-(2.0 ** -16) * $urandom_range(3));
+      default: return fp32_of(-(2.0 ** -22) * $urandom_range(3));
     endcase
   endfunction
 
@@ -163,7 +170,7 @@ module tb_softmax;
       1: return fp32_of(whole + (2.0 ** -$urandom_range(20, 1)));
       2: return fp32_of(whole - (2.0 ** -$urandom_range(20, 1)));
       3: return fp32_of(whole + 0.5);
-      default: return fp32_of(whole - 1.0 / 65536.0);
+      default: return fp32_of(whole - (2.0 ** -22));
     endcase
   endfunction
 
@@ -172,7 +179,7 @@ module tb_softmax;
   int cover_shift_limit;
   int cover_late_fresh;
   int cover_cutoff;
-  int cover_saturated_prob;
+  int cover_top_prob;
   int cover_deepest;
   int cover_poison;
   int cover_runmax_limit;
@@ -247,7 +254,7 @@ module tb_softmax;
 
       for (int head = 0; head < NumHeads; head++) begin
         bit [511:0] page_scores;
-        bit [399:0] page_probs;
+        bit [ProbVectorBits-1:0] page_probs;
         int unsigned page_shift;
         bit page_fresh;
         int outlier;
@@ -302,7 +309,8 @@ module tb_softmax;
             score = page_scores[32*token+:32];
             prob  = page_probs[ProbBits*token+:ProbBits];
             if (prob[ProbBits-1] && score[30:23] != 8'hFF) cover_cutoff++;
-            if (!prob[ProbBits-1] && prob[ProbSigWidth-1:0] == '1) cover_saturated_prob++;
+            if (!prob[ProbBits-1] && prob[ProbSigWidth-1:0] >= ProbSigWidth'(TopProbSig))
+              cover_top_prob++;
             if (!prob[ProbBits-1] && prob[ProbBits-2-:ProbExpWidth] == '1) cover_deepest++;
           end
         end else begin
@@ -657,7 +665,7 @@ module tb_softmax;
                        ));
                 end else if (tile_memory[buffer][head][token] != expected) begin
                   fail($sformatf(
-                       "job %0d page %0d head %0d token %0d: prob %07h, expected %07h",
+                       "job %0d page %0d head %0d token %0d: prob %08h, expected %08h",
                        current,
                        tile_page,
                        head,
@@ -811,8 +819,8 @@ module tb_softmax;
     require_coverage("shift limit 511", cover_shift_limit);
     require_coverage("fresh after masked pages", cover_late_fresh);
     require_coverage("live scores below the cutoff", cover_cutoff);
-    require_coverage("saturated probabilities", cover_saturated_prob);
-    require_coverage("probabilities at 2^-270", cover_deepest);
+    require_coverage("largest probabilities", cover_top_prob);
+    require_coverage("probabilities at 2^-276", cover_deepest);
     require_coverage("poisoned heads", cover_poison);
     require_coverage("running maximum at its limit", cover_runmax_limit);
     require_coverage("score backpressure cycles", cover_backpressure);
