@@ -44,6 +44,9 @@ FORMAL_TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
+-include syn/synth.mk
 
 unit-test: $(UNIT_TESTS)
 top-test: $(TOP_TESTS)
