@@ -94,6 +94,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_reset.svh"
   `include "rpa_test_split_merge.svh"
   `include "rpa_test_perf.svh"
+  `include "rpa_test_online.svh"
 
   function automatic rpa_tb_test create_test(string name, rpa_tb_env env);
     rpa_test_smoke smoke;
@@ -104,6 +105,7 @@ package rpa_tb_tests_pkg;
     rpa_test_split_merge split_merge;
     rpa_test_perf_port perf_port;
     rpa_test_perf_mult perf_mult;
+    rpa_test_online online;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -136,6 +138,10 @@ package rpa_tb_tests_pkg;
       "perf_mult": begin
         perf_mult = new(env);
         return perf_mult;
+      end
+      "online": begin
+        online = new(env);
+        return online;
       end
       default: return null;
     endcase

@@ -86,6 +86,7 @@ class rpa_test_split_merge extends rpa_tb_test;
   endtask
 
   task run();
+    int unsigned no_cuts[$];
     watchdog_cycles = 1_500_000;
     power_on();
     env.quiet_port(0);
@@ -101,6 +102,7 @@ class rpa_test_split_merge extends rpa_tb_test;
     plain_split("split_many", Fp8, 64, 8, 5, 290,
                 '{20, 40, 60, 80, 100, 120, 140, 160, 180, 200, 220, 240, 250, 270, 280}, 0);
     builder.v_scale = 32'h3FC0_0000;
+    plain_split("split_none", Bf16, 128, 2, 3, 90, no_cuts, 1);
     windowed_split("window_split", 200, 150, '{100});
     windowed_split("window_all_masked", 100, 150, '{50});
     builder.v_scale = 0;
