@@ -5,9 +5,7 @@ The architecture was reviewed before any RTL by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a
 concrete case, the plan was fixed, and the fix is part of the
 specification. A second review of the plan added the cases marked S. The
-last column names the test or run that covers each case. "Not yet covered"
-means that the test does not exist yet, and the case is then also in the
-known-issues list.
+last column names the test or run that covers each case.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +91,8 @@ known-issues list.
      - high
      - Lane mapping simplified, window width set from the error budget,
        storage in one-read one-write macros, and a list of area levers.
-     - ``make synth`` (not yet run)
+     - ``make synth``: 103,577 um2, still over the budget and listed in
+       the known issues
    * - 10
      - Value lanes mapped as tokens x heads x elements leave every
        accumulator row holding one element of eight heads, so write-back

@@ -89,7 +89,12 @@ Top-level tests
      - one copy reset in mid-traffic while the other runs, APB access in
        the first cycle after reset
    * - ``top-split_merge``
-     - split on two copies, merge, window masking every score
+     - split on two copies, merges of 1 to 16 records on either copy,
+       window masking every score
+   * - ``top-online``
+     - one job with its scores rising, falling and in random order
+       (online rescaling against the float64 two-pass result), a merge of
+       16 records with empty, fully masked and poisoned records
    * - ``top-perf_port``
      - port busy for FP8, d = 128, G = 1 to 4, 4,096 tokens
    * - ``top-perf_mult``
@@ -103,7 +108,29 @@ Invariants
   however the responses return: the memory model checks the reads, and the
   bit-exact output checks the order of consumption.
 - Online rescaling matches a two-pass softmax within the accuracy bound:
-  the float64 check runs over jobs with rising, falling and random scores.
+  the float64 check runs over ``top-online``, whose job has its scores
+  rising, falling and in random order, and over every random job.
 - A merged split equals the unsplit job within the bound: ``top-split_merge``.
 - The reorder buffer loses and duplicates nothing: SymbiYosys proof
   (``make formal``) and the same properties as SVA in the bound checker.
+
+Coverage
+--------
+
+``make coverage`` rebuilds the unit and top-level testbenches with line and
+branch coverage, runs the same tests and seeds, and merges the results. It
+fails below 90% of the lines or branches of the shipped RTL (checkers and
+macro models excluded), or if a cover point of ``dv/coverage/rpa_cover.sv``
+is not hit. The cover points are bound to the top's ports and follow the
+tests above and the review table. Every exclusion is listed with its reason
+in ``dv/coverage/exclusions.txt``.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one line each,
+drawn once by ``dv/mutants/draw.py`` across the seven units, half of them in
+control logic. ``make mutants`` applies each one to a copy of the tree and
+runs the unit test named in its row. A mutant that builds and passes its
+test is a survivor and fails the target, unless it is proved equivalent or
+is one of at most two waivers in ``dv/mutants/waivers.tsv``.

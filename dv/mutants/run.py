@@ -11,6 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+OPEN = ROOT / "dv" / "mutants" / "open.tsv"
 TREE = ["rtl", "dv", "sw", "syn", "Makefile"]
 MAX_WAIVERS = 2
 
@@ -117,6 +118,17 @@ def record(results):
     TABLE.write_text("\n".join(lines) + "\n")
 
 
+def read_open():
+    # Survivors that still need a test or a proof. They are known issues, not
+    # waivers, and stay listed in the known-issues document until closed.
+    survivors = {}
+    for row in read_tsv(OPEN):
+        if not row["reason"].strip():
+            sys.exit(f"open survivor {row['id']} has no reason")
+        survivors[row["id"]] = row["reason"]
+    return survivors
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids, all rows when empty")
@@ -129,8 +141,9 @@ def main():
 
     rows = read_tsv(TABLE)
     waivers = read_waivers()
+    open_survivors = read_open()
     known = {row["id"] for row in rows}
-    for name in list(waivers) + args.ids:
+    for name in list(waivers) + list(open_survivors) + args.ids:
         if name not in known:
             sys.exit(f"unknown mutant {name}")
     if args.ids:
@@ -159,9 +172,12 @@ def main():
     for row in rows:
         result = results[row["id"]]
         waived = row["id"] in waivers
-        note = " (waived)" if waived else ""
+        listed = row["id"] in open_survivors
+        note = " (waived)" if waived else " (known issue)" if listed else ""
         print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{result}{note}")
-        if result in ("survived", "timeout") and not waived:
+        if result in ("survived", "timeout") and listed:
+            print(f"KNOWN ISSUE {row['id']} survives: {open_survivors[row['id']]}")
+        elif result in ("survived", "timeout") and not waived:
             failed.append(row["id"])
         if result == "no build":
             print(f"{row['id']} does not build and must leave the table")

@@ -298,6 +298,16 @@ module tb_score;
       for (int i = 0; i < int'(heads * job.dim); i += 2) job.query[i+1] = job.query[i];
     end
 
+    // Zero query heads
+    // Such a head has no live lane, which exercises the zero rule of the aligned sum.
+    for (int head = 0; head < int'(heads); head++) begin
+      if (chance(100)) begin
+        for (int j = 0; j < int'(job.dim); j++) begin
+          job.query[head*job.dim+j] = {1'($urandom), 15'h0000};
+        end
+      end
+    end
+
     // Key rows, with junk in the rows outside the attended range
     elem_bytes = (fmt == FMT_BF16) ? 2 : 1;
     job.rows   = new[job.pages * PageBytes];
@@ -345,6 +355,18 @@ module tb_score;
             job.rows[base+2*j+1] = elem[15:8];
           end else begin
             job.rows[base+j] = elem[7:0];
+          end
+        end
+
+        // Zero key rows
+        if (attended && chance(60)) begin
+          for (int j = 0; j < int'(job.dim); j++) begin
+            if (elem_bytes == 2) begin
+              job.rows[base+2*j]   = 8'h00;
+              job.rows[base+2*j+1] = {1'($urandom), 7'h00};
+            end else begin
+              job.rows[base+j] = {1'($urandom), 7'h00};
+            end
           end
         end
       end

@@ -1,0 +1,107 @@
+# Raipur-ATTN
+
+Raipur-ATTN is a paged-attention decode engine for grouped-query attention.
+One job runs the decode step of one sequence for one KV head: it takes the
+queries of up to 8 query heads, reads every key and value of the job's token
+range through a page table of 16-token pages, and writes a normalized BF16
+output or an FP32 partial result. A merge job combines up to 16 partials, so
+a long sequence can be split across several copies of the engine.
+
+```
+            APB                                        irq
+             |                                          ^
+   +---------v---------+  read job  +-------------+     |
+   | rpa_cmd_frontend  |----------->| page walker |     |
+   | regs, 16-entry    |            +--+-------^--+     |
+   | queue, status     |   read cmds   |       | table  |
+   +---------+---------+               v       |        |
+             | compute job   +---------------------+    |
+             |               | rpa_kv_reader       |<====== AXI4 read, 256 bit
+             |               | 32-slot ROB, 8 IDs, |    |
+             |               | K and V staging     |    |
+             |               +--+--------+------+--+    |
+             |           query, | K pages| V    | partials
+             v              K   v        | pages v      |
+   +-----------------+ scores +------------+  +---------+-------+
+   | rpa_score_unit  |------->| rpa_softmax|  | rpa_merge_wb    |=====> AXI4 write, 256 bit
+   | 128 multipliers |        +--+------+--+  +--^----------^---+
+   +-----------------+   P tiles |      | m, l   |          |
+                                 v      +--------+          |
+                        +-------------------------------+   |
+                        | rpa_value_acc                 |---+
+                        | 128 multipliers, FP32 acc RAM |
+                        +-------------------------------+
+```
+
+## Features
+
+- One KV head per job, shared by 1 to 8 query heads; head dimension 64 or 128.
+- FP8 (E4M3) or BF16 keys and values, BF16 queries, FP32 accumulation, BF16
+  output. Every dot product is an exact aligned fixed-point sum rounded once.
+- Online softmax in base 2 with an integer running maximum, so every rescale
+  is an exact power of two. NaN and infinity follow one rule in every unit.
+- Block table read ahead of use; token ranges and sliding windows may start
+  and end inside a page; two table entries may name one physical page.
+- One 256-bit AXI4 read port with up to 32 bursts in flight on 8 IDs, and a
+  reorder buffer that releases in issue order into K and V staging rings.
+- Partial results (m, l and the unnormalized output) and a merge of up to
+  16 partials.
+- APB4 register file, 16-entry descriptor queue, per-job status and error
+  codes, completion and error interrupts, performance counters. The C
+  register header is `sw/include/rpa_regs.h`.
+- Synchronous reset; no port accepts a transfer in reset.
+
+## Layout
+
+| folder | content |
+|---|---|
+| `rtl/` | RTL, one module per file; `rpa.f` (synthesis), `rpa_sim.f` (with bound checkers), `rpa_macros.f` (macro model) |
+| `dv/model/` | bit-exact C++ reference model, DPI exports, float64 accuracy check |
+| `dv/tb/`, `dv/tests/` | top-level testbench and tests |
+| `dv/unit/` | unit testbenches |
+| `dv/formal/` | SymbiYosys proof of the reorder buffer |
+| `dv/coverage/` | coverage build, cover points, exclusions |
+| `dv/mutants/` | table of deliberate test bugs, its draw script and runner |
+| `doc/` | interface, numerics, microarchitecture, verification plan, review table, known issues |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `sw/include/` | register header |
+
+## Running the checks
+
+The test command is:
+
+```
+make -j4 lint elab test formal coverage mutants
+```
+
+`lint` runs Verilator `-Wall` and slang on every shipped build, `elab` reads
+the design into Yosys and checks for latches, loops and driver faults, `test`
+runs the unit and top-level tests, `formal` the reorder-buffer proof,
+`coverage` the coverage build and cover points, and `mutants` the table of
+deliberate test bugs. `make synth` (about an hour) synthesizes and times the
+full design. Verilator 5.052, slang, Yosys
+0.69 with `read_slang`, SymbiYosys, Python 3 with NumPy and ml-dtypes 0.6.0
+are needed; `.ci/run` installs the Python package.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.3% / 98.2% / 98.1% / 98.0% | `make top-perf_port` |
+| score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 97.0% | `make top-perf_mult` |
+| score multipliers busy, FP8, d = 64, G = 8 (reported only) | none | 87.7% | `make top-perf_mult` |
+| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of 3 seeds of random jobs and the split-and-merge jobs | `make top-random top-split_merge` |
+| output elements beyond 4 BF16 ulp | none | none | `make top-random top-split_merge` |
+| standard-cell area, macros excluded | under 50,000 um2 | 103,577 um2 (missed, see known issues) | `make synth` |
+| worst setup slack at the slow corner, before placement | 0 ps or more | +342 ps | `make synth` |
+| reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.9% and 99.9% after 10 listed exclusions | `make coverage` |
+| mutants killed | every one, at most 2 waived | 26 of 30 killed, 2 waived, 2 open (known issue) | `make mutants` |
+
+Both busy figures are measured from dispatch to completion with a 200-cycle
+memory and randomly scattered pages. The synthesis figures come from a run
+on an earlier revision of the RTL (see `doc/implementation.rst`).
+
+## Known issues
+
+See `doc/known_issues.rst`.
