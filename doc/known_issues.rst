@@ -17,6 +17,14 @@ needs every feature and no known data corruption or hang.
        (14,911) are far over their allocations. No area lever has been
        applied yet: alignment window width, 128-lane pipeline registers,
        probability width, strip and row buffers, and the write-back lanes.
+   * - Timing after the probability widening is not re-measured
+     - The +342 ps of ``make synth`` predates the 22-bit probabilities.
+       Standalone flow runs of single stages since then put the value lane
+       multiply stage (tile and strip select, then the probability times
+       value multiply) near -500 ps and the rounding stage of the 16-lane
+       aligned sum near -90 ps. Those runs time the stage from its module
+       ports, so they may be pessimistic, but both stages need an extra
+       register or a split before layout.
    * - Layout and gate-level checks not run
      - ``make pnr`` (routing, DRC, setup and hold at both corners) has not
        been run, and the synthesized netlist has not been simulated from X

@@ -1,0 +1,53 @@
+export DESIGN_NAME     = rpa_top
+export DESIGN_NICKNAME = rpa
+export PLATFORM        = asap7
+
+RPA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# SOURCES
+rpa_file_list = $(foreach word,$(filter-out -F -f,$(shell sed 's#//.*##' $(1))),$(if $(filter %.f,$(word)),$(call rpa_file_list,$(dir $(1))$(word)),$(dir $(1))$(word)))
+
+export VERILOG_FILES   = $(abspath $(call rpa_file_list,$(RPA_ROOT)/rtl/rpa.f))
+export VERILOG_DEFINES = -DRPA_MACROS
+export SDC_FILE        = $(RPA_ROOT)/syn/constraint.sdc
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# The seven units stay as separate modules so that the area report can be
+# split by unit. Their names are the ones the slang front end gives them.
+export SYNTH_KEEP_MODULES = \
+  rpa_cmd_frontend$$rpa_top.u_cmd_frontend \
+  rpa_page_walker$$rpa_top.u_page_walker \
+  rpa_kv_reader$$rpa_top.u_kv_reader \
+  rpa_score_unit$$rpa_top.u_score_unit \
+  rpa_softmax$$rpa_top.u_softmax \
+  rpa_value_acc$$rpa_top.u_value_acc \
+  rpa_merge_wb$$rpa_top.u_merge_wb
+
+# The score unit query register file (64 x 256 bits) is inferred as a memory
+# because of its indexed write, although it is meant to be flip-flops read a
+# whole row at a time. The limit is raised to its size so that it maps to
+# flip-flops. The report lists every inferred array over the default of 4,096
+# bits, so any other one is still caught.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+export NUM_CORES = 3
