@@ -90,12 +90,12 @@ are needed; `.ci/run` installs the Python package.
 | read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.3% / 98.2% / 98.1% / 98.0% | `make top-perf_port` |
 | score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 97.0% | `make top-perf_mult` |
 | score multipliers busy, FP8, d = 64, G = 8 (reported only) | none | 87.7% | `make top-perf_mult` |
-| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of 3 seeds of random jobs and the split-and-merge jobs | `make top-random top-split_merge` |
-| output elements beyond 4 BF16 ulp | none | none | `make top-random top-split_merge` |
+| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked random, split-and-merge and online-order jobs | `make top-random top-split_merge top-online` |
+| output elements beyond 4 BF16 ulp | none | none | `make top-random top-split_merge top-online` |
 | standard-cell area, macros excluded | under 50,000 um2 | 103,577 um2 (missed, see known issues) | `make synth` |
 | worst setup slack at the slow corner, before placement | 0 ps or more | +342 ps | `make synth` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.9% and 99.9% after 10 listed exclusions | `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.9% and 99.9% after 10 listed exclusions, 89 of 89 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 26 of 30 killed, 2 waived, 2 open (known issue) | `make mutants` |
 
 Both busy figures are measured from dispatch to completion with a 200-cycle
