@@ -196,27 +196,40 @@ Setup at the slow corner, before placement, passes with a worst slack of
 figures have no wire parasitics and an ideal clock, so the margin (15% of
 the period) is what placement and the clock tree may use up.
 
+We ran the same RTL with two other settings to choose the flow options.
+Without ``-noabc`` the design is larger and slower. A flat run, with no unit
+kept as a module, shows that keeping the units costs 2% of area. It also
+fails on the compute job path described below.
+
 .. list-table::
    :header-rows: 1
 
-   * - ``SYNTH_ARGS``
+   * - run
      - area
      - worst slack
+     - failing endpoints
      - Yosys run time
-   * - ``-noabc``
+   * - units kept, ``-noabc`` (``make synth``)
      - 103,577
      - +342 ps
+     - 0
      - 50 min
-   * - empty
+   * - units kept, empty ``SYNTH_ARGS``
      - 111,298
      - +36 ps
+     - 0
      - 63 min
+   * - flat, ``-noabc``
+     - 101,497
+     - -88 ps
+     - 40
+     - 66 min
 
 Worst paths
 -----------
 
 The ten worst paths with distinct start and end registers, from the
-``-noabc`` run. Depth counts cells, buffers included.
+``make synth`` run. Depth counts cells, buffers included.
 
 .. list-table::
    :header-rows: 1
@@ -270,12 +283,18 @@ The ten worst paths with distinct start and end registers, from the
      - tile head select (``rpa_value_acc.sv``) to lane exponents
      - P tile head select and the exponent add in ``rpa_value_lanes.sv``
 
-No unit needs RTL changes to reach 450 MHz at synthesis. The first path is
-the one to watch in layout. The compute job fields leave the descriptor
-store macro without a register and fan out to every value and score lane,
-and ABC buffers that net as a long chain. A register after the macro, or a
-registered copy of the job fields in each unit, would take the macro
-clock-to-output time (218 ps) and the fanout tree out of the same cycle.
+The compute job fields leave the descriptor store macro in
+``rpa_cmd_frontend.sv`` without a register and fan out to the score, value
+and reader staging address logic. ABC buffers that net as a chain of 22
+buffers in the kept run and of 31 in the flat run, where the path fails by
+up to 88 ps at 40 read address pins of the K and V staging rings. Placement
+will replace the chain with a tree, but the net still starts at a macro
+output (218 ps clock to output) and crosses the die to both staging rings in
+one cycle. A register after the macro, or a registered copy of the job
+fields in each unit, removes the risk.
+
+Apart from this path, the worst stage keeps +446 ps in the kept run and
++292 ps in the flat run, so no unit has logic too deep for 450 MHz.
 
 Layout
 ------

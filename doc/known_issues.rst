@@ -25,6 +25,17 @@ needs every feature and no known data corruption or hang.
        aligned sum near -90 ps. Those runs time the stage from its module
        ports, so they may be pessimistic, but both stages need an extra
        register or a split before layout.
+   * - Descriptor store output crosses the die unregistered
+     - The compute-job fields leave the front end's descriptor macro
+       without a register and reach the K and V staging read addresses in
+       one cycle. It passes with the units kept as modules (+342 ps) but
+       fails by up to 88 ps at 40 endpoints in a flattened synthesis. The
+       fields need a register after the macro.
+   * - Query register file is inferred as a memory
+     - ``beats`` in ``rpa_score_query_rf`` (64 x 256 bits) is meant to be
+       flip-flops but Yosys infers a memory, so ``syn/config.mk`` raises
+       ``SYNTH_MEMORY_MAX_BITS`` to 16,384. The array should be written as
+       packed registers and the setting removed.
    * - Layout and gate-level checks not run
      - ``make pnr`` (routing, DRC, setup and hold at both corners) has not
        been run, and the synthesized netlist has not been simulated from X

@@ -83,12 +83,13 @@ say "Inferred arrays over $memory_bit_limit bits"
 set large 0
 foreach line [split $memories "\n"] {
   set fields [split $line |]
-  if { [llength $fields] >= 4 && [string is integer -strict [string trim [lindex $fields 2]]] } {
-    if { [string trim [lindex $fields 2]] > $memory_bit_limit } {
-      set module [lindex [split [string trim [lindex $fields 3]] {$}] 0]
-      say "  [string trim [lindex $fields 0]] x [string trim [lindex $fields 1]] in $module"
-      incr large
-    }
+  set depth [string trim [lindex $fields 0]]
+  set width [string trim [lindex $fields 1]]
+  if { [llength $fields] >= 4 && [string is integer -strict $depth]
+       && [string is integer -strict $width] && $depth * $width > $memory_bit_limit } {
+    set module [lindex [split [string trim [lindex $fields 3]] {$}] 0]
+    say "  $depth x $width in $module"
+    incr large
   }
 }
 if { $large == 0 } {
@@ -98,7 +99,7 @@ say ""
 
 # SETUP TIMING
 proc unit_of { pin_name } {
-  set top [lindex [split $pin_name /] 0]
+  regexp {^[^/.]+} $pin_name top
   foreach {instance unit budget} $::units {
     if { $top == $instance } {
       return $unit
