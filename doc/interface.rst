@@ -160,7 +160,7 @@ Registers
    * - 0x028
      - ``CNT_SCORE``
      - RO
-     - cycles in which the score array starts a row product
+     - cycles in which the score array starts a row product (see below)
    * - 0x02C
      - ``CNT_CLEAR``
      - WO
@@ -177,6 +177,27 @@ Registers
 Reads of a write-only register return zero. Counters are 32 bits and wrap.
 A job is dispatched when the read side takes it, and it stays counted in
 ``CNT_CYCLES`` until it is done.
+
+The score array takes one head of one attended key row a cycle (two heads at
+FP8 with d = 64, half a row at BF16 with d = 128). ``CNT_SCORE`` therefore
+grows by exactly these amounts for each attended page with n attended rows
+of an attention job that completes without error:
+
+.. list-table::
+   :header-rows: 1
+
+   * - format and d
+     - row products per page
+   * - FP8, d = 128
+     - n G
+   * - FP8, d = 64
+     - n ceil(G / 2)
+   * - BF16, d = 64
+     - n G
+   * - BF16, d = 128
+     - 2 n G
+
+Merge jobs and descriptor-error jobs add nothing.
 
 Descriptor
 ----------

@@ -184,13 +184,27 @@ FP32 value of the integer m and l is the running sum.
 Value accumulation
 ------------------
 
+Each probability carries an attended bit. It is set for a token whose score
+is not minus infinity after step 1 of the softmax, and clear for every other
+token, whatever the token's key held. A probability that underflowed in
+step 4 is zero but attended.
+
 Each head h keeps d FP32 accumulators ``acc[h][j]``. For every page and every
 element j, the value partial ``y`` is the aligned sum over the page's 16
-tokens of the lanes ``p_t * v[t][j]``: a token with probability zero is a zero
-lane, whatever its value holds (NaN and infinity included), and any other
-token gives the product of the probability (sign 0, M = P, E = n - 21) and the
-decoded value element, with the product rule above (a NaN value gives NaN, an
-infinite value an infinity). Then
+tokens of these lanes:
+
+- a token that is not attended is a zero lane, whatever its value holds (NaN
+  and infinity included);
+- an attended token with a non-zero probability gives the product of the
+  probability (sign 0, M = P, E = n - 21) and the decoded value element,
+  with the product rule above;
+- an attended token whose probability underflowed to zero acts as a positive
+  probability below every representable one. A NaN value gives a NaN lane,
+  an infinite value an infinity of the value's sign, and a finite value a
+  zero lane.
+
+The last rule keeps the engine in agreement with an exact attention, in
+which such a token still has a tiny positive weight. Then
 
 - ``acc = y`` on the head's fresh page;
 - ``acc = scale_add(acc, shift, y, 0)`` on every later page;
