@@ -7,17 +7,31 @@ set path_count 10
 set memory_bit_limit 4096
 set summary_file $::env(REPORTS_DIR)/synth_summary.txt
 
+set slack_margin 222
+
 # instance, unit, allocation in um2
 set units {
-  u_cmd_frontend rpa_cmd_frontend 2500
+  u_cmd_frontend rpa_cmd_frontend 1000
   u_page_walker  rpa_page_walker  2000
-  u_kv_reader    rpa_kv_reader    3500
-  u_score_unit   rpa_score_unit   17000
-  u_softmax      rpa_softmax      3500
-  u_value_acc    rpa_value_acc    15000
-  u_merge_wb     rpa_merge_wb     3500
+  u_kv_reader    rpa_kv_reader    4500
+  u_score_unit   rpa_score_unit   13500
+  u_softmax      rpa_softmax      5500
+  u_value_acc    rpa_value_acc    15500
+  u_merge_wb     rpa_merge_wb     4500
 }
 set area_budget 50000
+set top_module rpa_top
+
+# A unit run keeps only the unit, instantiated as u_unit in its wrapper.
+if { [info exists ::env(RPA_UNIT)] } {
+  foreach {instance unit budget} $units {
+    if { $unit == $::env(RPA_UNIT) } {
+      set area_budget $budget
+    }
+  }
+  set units [list u_unit $::env(RPA_UNIT) $area_budget]
+  set top_module $::env(DESIGN_NAME)
+}
 
 set summary [open $summary_file w]
 proc say { line } {
@@ -51,6 +65,7 @@ close $stat
 
 say "Standard-cell area at the slow corner (um2, macros excluded)"
 say [format "%-18s %8s %9s %10s %10s %6s" unit cells area sequential allocation macros]
+set missing {}
 set total_cells 0
 set total_area 0.0
 set total_macros 0
@@ -58,10 +73,11 @@ set rows {}
 foreach {instance unit budget} $units {
   lappend rows $unit $budget
 }
-lappend rows rpa_top 0
+lappend rows $top_module 0
 foreach {unit budget} $rows {
   if { ![info exists chip_area($unit)] } {
     say [format "%-18s not kept as a module, check SYNTH_KEEP_MODULES" $unit]
+    lappend missing "area of $unit"
     continue
   }
   set area [expr { $chip_area($unit) - $macro_area($unit) }]
@@ -105,7 +121,7 @@ proc unit_of { pin_name } {
       return $unit
     }
   }
-  return rpa_top
+  return $::top_module
 }
 
 proc register_group { pin_name } {
@@ -200,7 +216,25 @@ foreach path_end $data_ends {
     break
   }
 }
+say ""
+
+# VERDICT
+say "Checks"
+say [format "  standard-cell area %.0f um2 against %d: %s" $total_area $area_budget \
+  [expr { $total_area < $area_budget ? "met" : "missed" }]]
+if { [llength $data_ends] == 0 } {
+  lappend missing "setup paths"
+} else {
+  set worst [get_property [lindex $data_ends 0] slack]
+  say [format "  worst data path slack %.0f ps against %d ps: %s" $worst $slack_margin \
+    [expr { $worst >= $slack_margin ? "met" : "missed" }]]
+}
 close $summary
+
+if { [llength $missing] > 0 } {
+  puts "report: missing section: [join $missing {, }]"
+  exit 1
+}
 
 # FULL PATH REPORTS
 set detail $::env(REPORTS_DIR)/synth_paths.rpt
