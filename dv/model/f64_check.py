@@ -27,16 +27,36 @@ def reference(job):
     query = decode(job["query"], "bf16").reshape(g, d)
     keys = decode(job["keys"], job["fmt"]).reshape(-1, d)
     values = decode(job["values"], job["fmt"]).reshape(-1, d)
+    out = np.zeros((g, d))
+    magnitude = np.zeros((g, d))
     if keys.shape[0] == 0:
-        return np.zeros((g, d)), np.zeros((g, d))
+        return out, magnitude
 
-    # Attention in float64, with the magnitude sum kept to show cancellation
-    scores = query @ keys.T * fp32(job["k_scale"]) / np.sqrt(d)
-    weights = np.exp(scores - scores.max(axis=1, keepdims=True))
-    scale = fp32(job["v_scale"]) / weights.sum(axis=1, keepdims=True)
     with np.errstate(invalid="ignore", over="ignore"):
-        out = weights @ values * scale
-        magnitude = weights @ np.abs(values) * np.abs(scale)
+        scores = query @ keys.T * fp32(job["k_scale"]) / np.sqrt(d)
+    v_scale = fp32(job["v_scale"])
+    for head in range(g):
+        score = scores[head]
+        if np.any(np.isnan(score) | (score == np.inf)):
+            out[head] = np.nan
+            continue
+
+        # A token scored minus infinity has no weight at all, whatever its value holds
+        attended = np.isfinite(score)
+        if not attended.any():
+            continue
+        weights = np.exp(score[attended] - score[attended].max())
+        rows = values[attended]
+
+        # A weight that underflows in float64 is still above zero, so its token passes NaN and
+        # infinity on and nothing else
+        live = weights > 0
+        with np.errstate(invalid="ignore", over="ignore"):
+            tiny = rows[~live]
+            total = weights[live] @ rows[live] + np.where(np.isfinite(tiny), 0.0, tiny).sum(axis=0)
+            scale = v_scale / weights.sum()
+            out[head] = total * scale
+            magnitude[head] = weights[live] @ np.abs(rows[live]) * abs(scale)
     return out, magnitude
 
 
@@ -66,25 +86,22 @@ def main():
                 ref, magnitude = reference(job)
                 out = decode(job["out"], "bf16").reshape(ref.shape)
 
-                # NaN expected and seen is exact, other non-finite references are set aside
-                both_nan = np.isnan(ref) & np.isnan(out)
+                # A NaN or an infinity in the reference must be matched exactly
                 finite = np.isfinite(ref)
-                for head, elem in zip(*np.nonzero(~finite & ~both_nan)):
+                same_special = (np.isnan(ref) & np.isnan(out)) | (np.isinf(ref) & (out == ref))
+                for head, elem in zip(*np.nonzero(~finite & ~same_special)):
                     special.append((job["name"], head, elem, ref[head, elem], out[head, elem]))
 
                 with np.errstate(invalid="ignore", over="ignore"):
                     distance = np.abs(out - ref) / bf16_ulp(np.where(finite, ref, 1.0))
-                distance = np.where(np.isfinite(distance), distance, np.inf)
-                distance = np.where(both_nan, 0.0, distance)
-                counted = finite | both_nan
+                distance = np.where(np.isfinite(distance) & finite, distance, np.inf)
+                distance = np.where(same_special, 0.0, distance)
                 bins = np.where(distance <= 0.5, 0, np.minimum(np.ceil(distance), 5)).astype(np.int64)
-                histogram += np.bincount(bins[counted], minlength=len(LABELS))
+                histogram += np.bincount(bins.ravel(), minlength=len(LABELS))
 
-                order = np.argsort(np.where(counted, distance, -1.0), axis=None)[::-1][:WORST_SHOWN]
+                order = np.argsort(distance, axis=None)[::-1][:WORST_SHOWN]
                 for flat in order:
                     head, elem = np.unravel_index(flat, ref.shape)
-                    if not counted[head, elem]:
-                        continue
                     with np.errstate(divide="ignore", invalid="ignore"):
                         condition = magnitude[head, elem] / abs(ref[head, elem])
                     worst.append((distance[head, elem], job["name"], head, elem, ref[head, elem],
@@ -102,9 +119,9 @@ def main():
         share = count / total if total else 0.0
         lines.append(f"{label:>19}  {int(count):>8}  {share:.6f}")
     lines.append(f"within 2 ulp {fraction:.6f} (target {WITHIN_TWO_TARGET}), beyond 4 ulp {beyond_four}")
-    lines.append(f"non-finite float64 values set aside: {len(special)}")
+    lines.append(f"NaN or infinite float64 values not matched: {len(special)}")
     for name, head, elem, value, seen in special[:WORST_SHOWN]:
-        lines.append(f"  {name} head {head} elem {elem}: float64 {value!r}, output {seen!r}")
+        lines.append(f"  {name} head {head} elem {elem}: float64 {float(value)}, output {float(seen)}")
     lines.append("worst elements (condition is sum |p v| / |sum p v|):")
     worst.sort(key=lambda item: -item[0])
     for dist, name, head, elem, value, seen, condition in worst[:WORST_SHOWN]:

@@ -686,6 +686,7 @@ void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], u
   Lane lanes[kPageTokens];
   for (uint32_t t = 0; t < kPageTokens; ++t) {
     if (masked[t] == kFp32NegInf) continue;
+    probs[t].attended = true;
     const int64_t one = int64_t{1} << kScaleBits;
     const int64_t x = std::min<int64_t>(floor_scaled(masked[t]) - int64_t{runmax} * one, 0);
     if (x < -kExpMin * one) continue;
@@ -710,9 +711,18 @@ void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], u
 uint32_t value_partial(const Prob probs[16], const uint8_t *value_elems[16], Fmt fmt) {
   Lane lanes[kPageTokens];
   for (uint32_t t = 0; t < kPageTokens; ++t) {
-    if (probs[t].zero) continue;
+    if (!probs[t].attended) continue;
     const uint8_t *elem = value_elems[t];
     const Decoded value = fmt == Fmt::Fp8 ? decode_fp8(elem[0]) : decode_bf16(load16(elem));
+
+    // Underflowed probability
+    if (probs[t].zero) {
+      lanes[t].sign = value.sign;
+      lanes[t].nan = value.nan;
+      lanes[t].inf = value.inf;
+      continue;
+    }
+
     Decoded prob;
     prob.sig = probs[t].sig;
     prob.exp = -static_cast<int32_t>(probs[t].nexp) - kProbExpOffset;

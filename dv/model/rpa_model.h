@@ -75,7 +75,8 @@ Decoded decode_fp8(uint8_t bits);
 
 struct Prob {
   bool zero = true;
-  uint32_t nexp = 0;  // probability = sig * 2^(-nexp - 21)
+  bool attended = false;  // score not minus infinity after the poison step
+  uint32_t nexp = 0;      // probability = sig * 2^(-nexp - 21)
   uint32_t sig = 0;
 };
 
@@ -99,12 +100,14 @@ uint32_t score_constant(uint32_t k_scale, uint32_t head_dim);
 uint32_t score(const uint16_t *query, const uint8_t *key_row, Fmt fmt, uint32_t head_dim,
                uint32_t constant);
 
-// One page of one head: updates the head state and returns the 16 probabilities,
-// the accumulator shift and the fresh bit. Masked tokens carry minus infinity.
+// One page of one head: updates the head state and returns the 16 probabilities with their
+// attended bits, the accumulator shift and the fresh bit. Masked tokens carry minus infinity.
 void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], uint32_t &shift,
                   bool &fresh);
 
-// Value partial of one element: the aligned sum of 16 probability times value lanes.
+// Value partial of one element: the aligned sum of 16 probability times value lanes. A token
+// that is not attended is a zero lane, and an attended token whose probability underflowed
+// passes only a NaN or an infinity of its value.
 uint32_t value_partial(const Prob probs[16], const uint8_t *value_elems[16], Fmt fmt);
 
 // LANES AND TABLES

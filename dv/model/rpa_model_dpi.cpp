@@ -84,9 +84,10 @@ unsigned int rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, uns
 }
 
 // SOFTMAX
-void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
-                          const svBitVecVal *scores, svBitVecVal *probs, unsigned int *shift,
-                          svBit *fresh) {
+// Probabilities are packed 31 bits a token (zero, nexp, sig) and attended bits one a token.
+void rpa_dpi_softmax_page_attended(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
+                                   const svBitVecVal *scores, svBitVecVal *probs, svBitVecVal *attended,
+                                   unsigned int *shift, svBit *fresh) {
   rpa::HeadState state;
   state.empty = *empty != 0;
   state.poison = *poison != 0;
@@ -105,24 +106,41 @@ void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int
   *poison = state.poison ? 1 : 0;
   *runmax = state.runmax;
   *sum = state.sum;
-  for (uint32_t t = 0; t < kPageTokens; ++t) set_field(probs, kProbBits * t, kProbBits, prob_bits(page_probs[t]));
+  for (uint32_t t = 0; t < kPageTokens; ++t) {
+    set_field(probs, kProbBits * t, kProbBits, prob_bits(page_probs[t]));
+    if (attended != nullptr) set_field(attended, t, 1, page_probs[t].attended ? 1 : 0);
+  }
   *shift = page_shift;
   *fresh = page_fresh ? 1 : 0;
 }
 
+void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
+                          const svBitVecVal *scores, svBitVecVal *probs, unsigned int *shift,
+                          svBit *fresh) {
+  rpa_dpi_softmax_page_attended(empty, poison, runmax, sum, scores, probs, nullptr, shift, fresh);
+}
+
 // VALUE PARTIAL
-unsigned int rpa_dpi_value_partial(const svBitVecVal *probs, const svBitVecVal *values, unsigned int fmt) {
+unsigned int rpa_dpi_value_partial_attended(const svBitVecVal *probs, const svBitVecVal *attended,
+                                            const svBitVecVal *values, unsigned int fmt) {
   rpa::Prob page_probs[kPageTokens];
   uint8_t value_bytes[kPageTokens][2];
   const uint8_t *value_elems[kPageTokens];
   for (uint32_t t = 0; t < kPageTokens; ++t) {
     page_probs[t] = prob_field(probs, t);
+    page_probs[t].attended = attended == nullptr ? !page_probs[t].zero : field(attended, t, 1) != 0;
     const uint32_t elem = field(values, 16 * t, 16);
     value_bytes[t][0] = static_cast<uint8_t>(elem);
     value_bytes[t][1] = static_cast<uint8_t>(elem >> 8);
     value_elems[t] = value_bytes[t];
   }
   return rpa::value_partial(page_probs, value_elems, format(fmt));
+}
+
+// Without attended bits every zero probability is taken as a token that is not attended, which
+// leaves out only the underflow rule.
+unsigned int rpa_dpi_value_partial(const svBitVecVal *probs, const svBitVecVal *values, unsigned int fmt) {
+  return rpa_dpi_value_partial_attended(probs, nullptr, values, fmt);
 }
 
 // ALIGNED SUM

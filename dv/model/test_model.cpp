@@ -25,7 +25,12 @@ unsigned int rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, uns
                            unsigned int head_dim, unsigned int constant);
 void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
                           const svBitVecVal *scores, svBitVecVal *probs, unsigned int *shift, svBit *fresh);
+void rpa_dpi_softmax_page_attended(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
+                                   const svBitVecVal *scores, svBitVecVal *probs, svBitVecVal *attended,
+                                   unsigned int *shift, svBit *fresh);
 unsigned int rpa_dpi_value_partial(const svBitVecVal *probs, const svBitVecVal *values, unsigned int fmt);
+unsigned int rpa_dpi_value_partial_attended(const svBitVecVal *probs, const svBitVecVal *attended,
+                                            const svBitVecVal *values, unsigned int fmt);
 unsigned int rpa_dpi_align_sum16(const svBitVecVal *sign, const svBitVecVal *sig, const svBitVecVal *exp,
                                  const svBitVecVal *nan, const svBitVecVal *inf, unsigned int frac);
 }
@@ -568,6 +573,11 @@ void check_softmax() {
     for (uint32_t t = 0; t < 6; ++t) same &= !probs[t].zero && probs[t].nexp == nexp[t] && probs[t].sig == sig[t];
     check(same, "softmax directed", "worked page");
 
+    // Token 7 underflowed but stays attended, masked tokens are not attended
+    bool attended = probs[7].attended && probs[8].attended;
+    for (uint32_t t = 0; t < 16; ++t) attended &= probs[t].attended == (t < 6 || t == 7 || t == 8);
+    check(attended, "softmax attended", "worked page");
+
     // A jump of the running maximum by more than 511 saturates the shift
     const uint32_t before = state.sum;
     page[0] = 0x44800000u;
@@ -575,6 +585,19 @@ void check_softmax() {
     check(!fresh && shift == 511 && state.runmax == 1024 &&
               state.sum == rpa::fp32_scale_add(before, 511, rpa::align_sum(std::vector<rpa::Lane>{rpa::prob_lane(probs[0])}.data(), 1, 4), 0),
           "softmax directed", "saturated shift %u", shift);
+  }
+
+  {
+    uint32_t page[16];
+    for (uint32_t t = 0; t < 16; ++t) page[t] = t % 3 == 0 ? kNegInf : (t % 3 == 1 ? kFp32Nan : kPosInf);
+    rpa::HeadState state;
+    rpa::Prob probs[16];
+    uint32_t shift = 0;
+    bool fresh = false;
+    rpa::softmax_page(state, page, probs, shift, fresh);
+    bool none = state.poison && state.empty && !fresh;
+    for (const rpa::Prob &prob : probs) none &= !prob.attended && prob.zero;
+    check(none, "softmax attended", "poisoned page attends a token");
   }
 
   for (int i = 0; i < 100000; ++i) {
@@ -633,6 +656,8 @@ void check_softmax() {
       }
       const double got = prob_value(probs[t]);
       page_sum += got;
+      check(probs[t].attended == std::isfinite(value), "softmax attended", "score %a attended %d", value,
+            probs[t].attended);
       check((expected == 0.0) == probs[t].zero && std::fabs(got - expected) <= expected * std::ldexp(1.0, -19),
             "softmax probability", "score %a prob %a expected %a", value, got, expected);
     }
@@ -654,16 +679,18 @@ void check_value_partial() {
     double magnitude = 0.0;
     for (int t = 0; t < 16; ++t) {
       probs[t].zero = random_below(5) == 0;
+      const bool underflowed = probs[t].zero && random_below(2) == 0;
+      probs[t].attended = !probs[t].zero || underflowed;
       probs[t].nexp = random_below(20);
       probs[t].sig = (1u << 21) + random_below(1u << 21);
       std::normal_distribution<double> normal(0.0, 2.0);
       double value = 0.0;
       if (fmt == Fmt::Fp8) {
         bytes[t][0] = fp8_encode(normal(rng));
-        if (probs[t].zero && random_below(2) == 0) bytes[t][0] = 0x7f;
+        if (!probs[t].attended && random_below(2) == 0) bytes[t][0] = 0x7f;
         value = (bytes[t][0] & 0x7f) == 0x7f ? 0.0 : fp8_value(bytes[t][0]);
       } else {
-        const uint16_t bits = random_below(2) == 0 && probs[t].zero ? 0x7fc1 : bf16_encode(normal(rng));
+        const uint16_t bits = random_below(2) == 0 && !probs[t].attended ? 0x7fc1 : bf16_encode(normal(rng));
         bytes[t][0] = static_cast<uint8_t>(bits);
         bytes[t][1] = static_cast<uint8_t>(bits >> 8);
         value = probs[t].zero ? 0.0 : as_float(uint32_t{bits} << 16);
@@ -683,8 +710,90 @@ void check_value_partial() {
   for (auto &elem : elems) elem = &nan_byte;
   check(rpa::value_partial(probs, elems, Fmt::Fp8) == 0, "value partial special", "zero probabilities mask NaN");
   probs[2].zero = false;
+  probs[2].attended = true;
   probs[2].sig = 2560000;
   check(rpa::value_partial(probs, elems, Fmt::Fp8) == kFp32Nan, "value partial special", "NaN value");
+
+  // A token that is not attended is a zero lane even with a probability
+  probs[2].attended = false;
+  check(rpa::value_partial(probs, elems, Fmt::Fp8) == 0, "value partial special", "unattended probability");
+}
+
+// Attended tokens whose probability underflowed, against hand-worked sums. Token 0 has the
+// probability 1 and value 1 in every case, so a finite result is exactly 1.
+void check_underflow_rule() {
+  struct Case {
+    const char *name;
+    Fmt fmt;
+    uint16_t elems[3];   // values of tokens 1 to 3
+    bool attended[3];
+    uint32_t expected;
+  };
+  const uint32_t one = 0x3f800000u;
+  const std::vector<Case> cases = {
+      {"fp8 NaN", Fmt::Fp8, {0x7f, 0x38, 0x38}, {true, true, true}, kFp32Nan},
+      {"fp8 negative NaN", Fmt::Fp8, {0x38, 0xff, 0x38}, {true, true, true}, kFp32Nan},
+      {"fp8 NaN not attended", Fmt::Fp8, {0x7f, 0xff, 0x38}, {false, false, true}, one},
+      {"fp8 finite", Fmt::Fp8, {0x7e, 0xfe, 0x01}, {true, true, true}, one},
+      {"bf16 NaN", Fmt::Bf16, {0x3f80, 0xffc1, 0x0000}, {true, true, true}, kFp32Nan},
+      {"bf16 plus infinity", Fmt::Bf16, {0x7f80, 0x3f80, 0x7f7f}, {true, true, true}, kPosInf},
+      {"bf16 minus infinity", Fmt::Bf16, {0x0001, 0xff80, 0xff7f}, {true, true, true}, kNegInf},
+      {"bf16 both infinities", Fmt::Bf16, {0x7f80, 0xff80, 0x3f80}, {true, true, true}, kFp32Nan},
+      {"bf16 infinity not attended", Fmt::Bf16, {0x7f80, 0xff80, 0x7fc0}, {false, true, false}, kNegInf},
+      {"bf16 nothing attended", Fmt::Bf16, {0x7f80, 0xff80, 0x7fc0}, {false, false, false}, one},
+      {"bf16 zero and subnormal", Fmt::Bf16, {0x8000, 0x0001, 0x8001}, {true, true, true}, one},
+  };
+  for (const Case &test : cases) {
+    rpa::Prob probs[16];
+    uint8_t bytes[16][2] = {};
+    const uint8_t *elems[16];
+    probs[0].zero = false;
+    probs[0].attended = true;
+    probs[0].nexp = 0;
+    probs[0].sig = 1u << 21;
+    const uint16_t unit = test.fmt == Fmt::Fp8 ? 0x38 : 0x3f80;
+    bytes[0][0] = static_cast<uint8_t>(unit);
+    bytes[0][1] = static_cast<uint8_t>(unit >> 8);
+    for (int t = 1; t <= 3; ++t) {
+      probs[t].attended = test.attended[t - 1];
+      bytes[t][0] = static_cast<uint8_t>(test.elems[t - 1]);
+      bytes[t][1] = static_cast<uint8_t>(test.elems[t - 1] >> 8);
+    }
+
+    // Tokens 4 to 15 are masked and hold a NaN
+    for (int t = 4; t < 16; ++t) {
+      bytes[t][0] = test.fmt == Fmt::Fp8 ? 0x7f : 0xc0;
+      bytes[t][1] = 0x7f;
+    }
+    for (int t = 0; t < 16; ++t) elems[t] = bytes[t];
+    const uint32_t got = rpa::value_partial(probs, elems, test.fmt);
+    check(got == test.expected, "value underflow rule", "%s: 0x%08x, expected 0x%08x", test.name, got,
+          test.expected);
+  }
+
+  // Through the softmax: token 1 scores 300 below token 0 and underflows
+  uint32_t scores[16];
+  for (uint32_t &score : scores) score = kNegInf;
+  scores[0] = as_bits(10.0f);
+  scores[1] = as_bits(-290.0f);
+  scores[2] = as_bits(-240.0f);
+  rpa::HeadState state;
+  rpa::Prob probs[16];
+  uint32_t shift = 0;
+  bool fresh = false;
+  rpa::softmax_page(state, scores, probs, shift, fresh);
+  check(probs[1].zero && probs[1].attended && !probs[2].zero && !probs[15].attended, "value underflow rule",
+        "softmax bits of an underflowed token");
+  uint8_t bytes[16][2] = {};
+  const uint8_t *elems[16];
+  for (int t = 0; t < 16; ++t) elems[t] = bytes[t];
+  bytes[1][0] = 0xc5;
+  bytes[1][1] = 0xff;
+  check(rpa::value_partial(probs, elems, Fmt::Bf16) == kFp32Nan, "value underflow rule", "NaN after softmax");
+  bytes[1][0] = 0x80;
+  check(rpa::value_partial(probs, elems, Fmt::Bf16) == kNegInf, "value underflow rule", "infinity after softmax");
+  bytes[1][1] = 0x3f;
+  check(rpa::value_partial(probs, elems, Fmt::Bf16) == 0, "value underflow rule", "finite after softmax");
 }
 
 // DPI PACKING
@@ -758,6 +867,18 @@ void check_dpi() {
     svBit fresh = 1;
     rpa_dpi_softmax_page(&empty, &poison, &runmax, &sum, packed_scores.data(), packed_probs.data(), &shift, &fresh);
 
+    // The attended export gives the same page and the attended bits
+    svBit empty_att = state.empty;
+    svBit poison_att = state.poison;
+    int runmax_att = state.runmax;
+    unsigned int sum_att = state.sum;
+    std::vector<svBitVecVal> probs_att(16, 0x5a5a5a5au);
+    svBitVecVal attended_bits = 0xffff0000u | random_below(65536);
+    unsigned int shift_att = 77;
+    svBit fresh_att = 0;
+    rpa_dpi_softmax_page_attended(&empty_att, &poison_att, &runmax_att, &sum_att, packed_scores.data(),
+                                  probs_att.data(), &attended_bits, &shift_att, &fresh_att);
+
     rpa::Prob probs[16];
     uint32_t expected_shift = 0;
     bool expected_fresh = false;
@@ -770,6 +891,13 @@ void check_dpi() {
               (bits & 0x3fffff) == probs[t].sig;
     }
     check(same, "dpi softmax", "page %d", i);
+    bool same_attended = empty_att == empty && poison_att == poison && runmax_att == runmax && sum_att == sum &&
+                         shift_att == shift && fresh_att == fresh && (attended_bits >> 16) == 0xffffu;
+    for (uint32_t t = 0; t < 16; ++t) {
+      same_attended &= unpack(probs_att, 31 * t, 31) == unpack(packed_probs, 31 * t, 31) &&
+                       (((attended_bits >> t) & 1u) != 0) == probs[t].attended;
+    }
+    check(same_attended, "dpi softmax attended", "page %d", i);
 
     const uint32_t fmt = random_below(2);
     std::vector<svBitVecVal> values(8, 0);
@@ -782,9 +910,19 @@ void check_dpi() {
       value_elems[t] = value_bytes[t];
       pack(values, 16 * t, 16, elem);
     }
-    check(rpa_dpi_value_partial(packed_probs.data(), values.data(), fmt) ==
+    check(rpa_dpi_value_partial_attended(packed_probs.data(), &attended_bits, values.data(), fmt) ==
               rpa::value_partial(probs, value_elems, fmt == 0 ? Fmt::Fp8 : Fmt::Bf16),
           "dpi value partial", "page %d", i);
+
+    // Without attended bits a zero probability is a token that is not attended
+    rpa::Prob plain[16];
+    for (uint32_t t = 0; t < 16; ++t) {
+      plain[t] = probs[t];
+      plain[t].attended = !probs[t].zero;
+    }
+    check(rpa_dpi_value_partial(packed_probs.data(), values.data(), fmt) ==
+              rpa::value_partial(plain, value_elems, fmt == 0 ? Fmt::Fp8 : Fmt::Bf16),
+          "dpi value partial", "page %d without attended bits", i);
   }
 
   for (int i = 0; i < 20000; ++i) {
@@ -1342,10 +1480,129 @@ void write_cancelling_jobs(std::ofstream &out) {
   }
 }
 
+// One token scores far above the rest, so the other tokens of its page and of later pages
+// underflow. Their NaN and infinite values must still reach the output, and the NaN rows of the
+// masked tail of the last page must not. A score gap of 2,000 also underflows the float64
+// weights of the accuracy check.
+void write_underflow_jobs(std::ofstream &out) {
+  struct Gap {
+    const char *name;
+    double score;
+  };
+  for (const Gap gap : {Gap{"underflow-gap400", 400.0}, Gap{"underflow-gap2000", 2000.0}}) {
+    JobData job;
+    job.fmt = Fmt::Bf16;
+    job.dim = 64;
+    job.heads = 2;
+    job.tok_end = 40;
+    job.k_scale = as_bits(static_cast<float>(gap.score / (64 * 512.0 * as_float(0x3e38aa3bu))));
+    job.v_scale = 0x3fc00000u;
+    for (uint32_t h = 0; h < job.heads; ++h) {
+      for (uint32_t j = 0; j < job.dim; ++j) {
+        job.query.push_back(0x80);
+        job.query.push_back(h == 0 ? 0x3f : 0x3e);
+      }
+    }
+    for (uint32_t t = 0; t < job.tok_end; ++t) {
+      job.keys[t] = random_row(job.fmt, job.dim, 0.0, 1.0);
+      job.values[t] = random_row(job.fmt, job.dim, 0.0, 1.0);
+    }
+    for (uint32_t j = 0; j < job.dim; ++j) {
+      job.keys[5][2 * j] = 0x00;
+      job.keys[5][2 * j + 1] = 0x44;
+    }
+    const auto set_value = [&](uint32_t token, uint32_t elem, uint16_t bits) {
+      job.values[token][2 * elem] = static_cast<uint8_t>(bits);
+      job.values[token][2 * elem + 1] = static_cast<uint8_t>(bits >> 8);
+    };
+    set_value(20, 3, 0xffc3);
+    set_value(7, 4, 0x7f80);
+    set_value(9, 5, 0xff80);
+    set_value(11, 6, 0x7f80);
+    set_value(12, 6, 0xff80);
+
+    Memory memory;
+    const Placement place = random_placement(job);
+    Descriptor desc = place_job(memory, job, place, rpa::Op::AttnNorm);
+    const std::vector<uint8_t> nan_row(job.row_bytes(), 0x7f);
+    for (uint32_t t = 40; t < 48; ++t) {
+      const uint64_t offset = uint64_t{place.physical.at(t / 16)} * place.page_stride + (t % 16) * job.row_bytes();
+      memory.write(place.k_base + offset, nan_row);
+      memory.write(place.v_base + offset, nan_row);
+    }
+    const JobResult result = run_checked(desc, memory, gap.name);
+    bool pattern = result.nan_seen && result.out_bytes.size() == 2 * job.heads * job.dim;
+    for (uint32_t h = 0; pattern && h < job.heads; ++h) {
+      for (uint32_t j = 0; j < job.dim; ++j) {
+        const size_t at = 2 * (h * job.dim + j);
+        const uint16_t bits = static_cast<uint16_t>(result.out_bytes[at] | result.out_bytes[at + 1] << 8);
+        if (j == 3 || j == 6) {
+          pattern &= bits == 0x7fc0;
+        } else if (j == 4) {
+          pattern &= bits == 0x7f80;
+        } else if (j == 5) {
+          pattern &= bits == 0xff80;
+        } else {
+          pattern &= (bits & 0x7f80) != 0x7f80;
+        }
+      }
+    }
+    check(pattern, "underflow jobs", "%s: NaN and infinity pattern", gap.name);
+    write_record(out, gap.name, job, attended_rows(memory, job, place, false), attended_rows(memory, job, place, true),
+                 result.out_bytes);
+
+    // The partial record carries the same pattern in FP32
+    desc.cfg = (desc.cfg & ~3u) | 1u;
+    desc.out_addr = (desc.out_addr + 255) / 256 * 256;
+    const JobResult partial = run_checked(desc, memory, std::string(gap.name) + "-partial");
+    const auto word = [&](size_t at) {
+      return uint32_t{partial.out_bytes[at]} | uint32_t{partial.out_bytes[at + 1]} << 8 |
+             uint32_t{partial.out_bytes[at + 2]} << 16 | uint32_t{partial.out_bytes[at + 3]} << 24;
+    };
+    const auto body = [&](uint32_t h, uint32_t j) { return word(256 + 4 * (h * job.dim + j)); };
+    bool record = partial.nan_seen && partial.out_bytes.size() == 256 + 4 * job.heads * job.dim;
+    for (uint32_t h = 0; record && h < job.heads; ++h) {
+      record &= body(h, 3) == kFp32Nan && body(h, 4) == kPosInf && body(h, 5) == kNegInf && body(h, 6) == kFp32Nan;
+      record &= !fp32_is_nan(word(4 * h)) && !fp32_is_nan(word(32 + 4 * h)) && !fp32_is_zero(word(32 + 4 * h));
+    }
+    check(record, "underflow jobs", "%s: partial record", gap.name);
+  }
+
+  // FP8: a NaN in every element of an underflowed token poisons every output of the head
+  JobData job;
+  job.fmt = Fmt::Fp8;
+  job.dim = 128;
+  job.heads = 1;
+  job.tok_begin = 3;
+  job.tok_end = 37;
+  job.k_scale = as_bits(static_cast<float>(500.0 / (128 * 448.0 * as_float(0x3e0293eeu))));
+  for (uint32_t j = 0; j < job.dim; ++j) {
+    job.query.push_back(0x80);
+    job.query.push_back(0x3f);
+  }
+  for (uint32_t t = job.first(); t < job.tok_end; ++t) {
+    job.keys[t] = random_row(job.fmt, job.dim, 0.0, 0.5);
+    job.values[t] = random_row(job.fmt, job.dim, 0.0, 4.0);
+  }
+  job.keys[18].assign(job.dim, 0x7e);
+  job.values[30].assign(job.dim, 0xff);
+  Memory memory;
+  const Placement place = random_placement(job);
+  const Descriptor desc = place_job(memory, job, place, rpa::Op::AttnNorm);
+  const JobResult result = run_checked(desc, memory, "underflow-fp8-nan");
+  bool all_nan = result.nan_seen;
+  for (size_t at = 0; at < result.out_bytes.size(); at += 2)
+    all_nan &= result.out_bytes[at] == 0xc0 && result.out_bytes[at + 1] == 0x7f;
+  check(all_nan, "underflow jobs", "FP8 NaN in an underflowed token");
+  write_record(out, "underflow-fp8-nan", job, attended_rows(memory, job, place, false),
+               attended_rows(memory, job, place, true), result.out_bytes);
+}
+
 void run_random_jobs(const std::string &path) {
   std::ofstream out(path);
   if (!check(out.good(), "random jobs", "cannot write %s", path.c_str())) return;
   write_cancelling_jobs(out);
+  write_underflow_jobs(out);
 
   JobData empty = random_job(1);
   empty.win_begin = empty.tok_end;
@@ -1411,6 +1668,7 @@ int main(int argc, char **argv) {
   check_score();
   check_softmax();
   check_value_partial();
+  check_underflow_rule();
   check_descriptors();
   check_read_lists();
   check_special_jobs();
