@@ -13,9 +13,10 @@ WORST_SHOWN = 12
 
 def decode(hex_text, fmt):
     raw = bytes.fromhex(hex_text)
-    if fmt == "fp8":
-        return np.frombuffer(raw, dtype=np.uint8).view(ml_dtypes.float8_e4m3fn).astype(np.float64)
-    return np.frombuffer(raw, dtype="<u2").view(ml_dtypes.bfloat16).astype(np.float64)
+    with np.errstate(invalid="ignore"):
+        if fmt == "fp8":
+            return np.frombuffer(raw, dtype=np.uint8).view(ml_dtypes.float8_e4m3fn).astype(np.float64)
+        return np.frombuffer(raw, dtype="<u2").view(ml_dtypes.bfloat16).astype(np.float64)
 
 
 def fp32(hex_text):

@@ -10,6 +10,7 @@ class rpa_tb_job;
   bit dump_json;
   bit refused;
   int status = -1;
+  longint doorbell_cycle = -1;  // cycle in which the doorbell access completed
 
   int read_inject_category = -1;
   int read_inject_index;

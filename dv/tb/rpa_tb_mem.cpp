@@ -611,6 +611,15 @@ extern "C" int tb_job_check_reads(int id) {
   return errors;
 }
 
+// Every output byte written once and every write burst answered
+extern "C" int tb_job_writes_done(int id) {
+  Job *job = find_job(id);
+  if (job == nullptr || job->written.empty()) return 0;
+  for (uint8_t w : job->written)
+    if (w == 0) return 0;
+  return job->write_acked == job->write_bursts ? 1 : 0;
+}
+
 extern "C" void tb_job_retire(int id) { tb_job_forget(id); }
 
 // FLOAT64 CHECK DUMP

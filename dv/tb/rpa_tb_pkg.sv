@@ -68,6 +68,7 @@ package rpa_tb_pkg;
   import "DPI-C" function int tb_job_check_output(input int id);
   import "DPI-C" function int tb_job_written_bytes(input int id);
   import "DPI-C" function int tb_job_check_reads(input int id);
+  import "DPI-C" function int tb_job_writes_done(input int id);
   import "DPI-C" function void tb_job_retire(input int id);
   import "DPI-C" function void tb_json_dump(
     input string path,

@@ -53,6 +53,7 @@ class rpa_tb_scoreboard;
     if (job.write_inject_index >= 0)
       tb_job_inject_write(job.model_id, job.write_inject_index, job.write_inject_resp);
     apb[copy].write(AddrDoorbell, $urandom, slverr);
+    job.doorbell_cycle = cycle_count;
     if (full || slverr) begin
       if (!full) tb_error($sformatf("doorbell of %s refused", job.describe()));
       if (!slverr) tb_error($sformatf("doorbell of %s into a full queue accepted", job.describe()));

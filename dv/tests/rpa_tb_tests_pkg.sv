@@ -95,6 +95,9 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_split_merge.svh"
   `include "rpa_test_perf.svh"
   `include "rpa_test_online.svh"
+  `include "rpa_test_stale_staging.svh"
+  `include "rpa_test_underflow.svh"
+  `include "rpa_test_queue_order.svh"
 
   function automatic rpa_tb_test create_test(string name, rpa_tb_env env);
     rpa_test_smoke smoke;
@@ -106,6 +109,9 @@ package rpa_tb_tests_pkg;
     rpa_test_perf_port perf_port;
     rpa_test_perf_mult perf_mult;
     rpa_test_online online;
+    rpa_test_stale_staging stale_staging;
+    rpa_test_underflow underflow;
+    rpa_test_queue_order queue_order;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -142,6 +148,18 @@ package rpa_tb_tests_pkg;
       "online": begin
         online = new(env);
         return online;
+      end
+      "stale_staging": begin
+        stale_staging = new(env);
+        return stale_staging;
+      end
+      "underflow": begin
+        underflow = new(env);
+        return underflow;
+      end
+      "queue_order": begin
+        queue_order = new(env);
+        return queue_order;
       end
       default: return null;
     endcase
