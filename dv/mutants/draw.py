@@ -462,6 +462,38 @@ def draw(pool, per_class, seed):
     return taken
 
 
+# PRUNE
+# A row whose line text still stands once in its file follows it to its new
+# line number. A row whose text is gone from the file leaves the table.
+def prune(table_path):
+    lines = table_path.read_text().splitlines()
+    header = [line for line in lines if line.startswith("#")]
+    rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines
+            if line and not line.startswith("#")][1:]
+    kept = []
+    gone = []
+    for row in rows:
+        path = ROOT / row["file"]
+        text = path.read_text().splitlines() if path.exists() else []
+        places = [n + 1 for n, line in enumerate(text) if line.strip() == row["old"]]
+        if int(row["line"]) in places:
+            kept.append(row)
+        elif len(places) == 1:
+            kept.append(dict(row, line=str(places[0])))
+        else:
+            gone.append(row["id"])
+    if gone:
+        header.append(f"# pruned: {', '.join(gone)} left the table, their line is gone")
+    with open(table_path, "w") as table:
+        for line in header:
+            table.write(line + "\n")
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in kept:
+            table.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+    print(f"{len(gone)} rows pruned, {len(kept)} kept")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0,
@@ -469,7 +501,12 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--output", type=Path, default=TABLE)
     parser.add_argument("--list", action="store_true", help="print the candidate pool only")
+    parser.add_argument("--prune", action="store_true",
+                        help="drop rows whose line is gone and follow lines that moved")
     args = parser.parse_args()
+
+    if args.prune:
+        return prune(args.output)
 
     pool = candidates(ROOT / "rtl" / "rpa.f")
     if args.list:
@@ -496,8 +533,9 @@ def main():
     if len(fresh) != 2 * (count // 2):
         sys.exit(f"pool too small for {count} rows")
 
-    header.append(f"# draw {number}: seed \"{seed}\", {len(fresh)} rows from M{len(rows) + 1:02d}")
-    for n, row in enumerate(fresh, start=len(rows) + 1):
+    first = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    header.append(f"# draw {number}: seed \"{seed}\", {len(fresh)} rows from M{first:02d}")
+    for n, row in enumerate(fresh, start=first):
         rows.append(dict(row, id=f"M{n:02d}", status=""))
     with open(args.output, "w") as table:
         for line in header:
