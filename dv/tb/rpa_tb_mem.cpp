@@ -85,6 +85,8 @@ struct Job {
   std::array<std::vector<int>, NumCategories> by_category;
   std::array<size_t, NumCategories> next{};
   int tables_read = 0;
+  bool tables_closed = false;  // a later job read a table block past this one
+  bool reads_closed = false;   // a later job read past this one
   int reads_issued = 0;
   int outstanding = 0;
   int beats_expected = 0;
@@ -185,6 +187,34 @@ bool earlier_jobs_done(int port, int id) {
     if (job.write_acked != job.write_bursts) return false;
   }
   return true;
+}
+
+bool owes(const Job &job, int category) {
+  return job.next[category] < job.by_category[category].size();
+}
+
+bool owes_any(const Job &job) {
+  for (int c = 0; c < NumCategories; ++c)
+    if (owes(job, c)) return true;
+  return false;
+}
+
+// Category whose next burst is this one, or -1
+int next_match(const Job &job, uint64_t addr, int beats) {
+  for (int c = 0; c < NumCategories; ++c) {
+    if (!owes(job, c)) continue;
+    const ExpectedBurst &e = job.bursts[job.by_category[c][job.next[c]]];
+    if (e.addr == addr && e.beats == static_cast<uint32_t>(beats)) return c;
+  }
+  return -1;
+}
+
+void print_next(const Job &job) {
+  for (int c = 0; c < NumCategories; ++c)
+    if (owes(job, c)) {
+      const ExpectedBurst &e = job.bursts[job.by_category[c][job.next[c]]];
+      printf("  next %s burst %d: 0x%010" PRIx64 " x%u\n", CategoryNames[c], e.index, e.addr, e.beats);
+    }
 }
 
 }  // namespace
@@ -351,66 +381,102 @@ extern "C" void tb_job_forget(int id) {
 
 // PORT EVENTS
 
-// Matches an accepted AR against the jobs of the port in queue order. Bursts
-// of a job whose read error has been issued may be dropped by the design, so
-// the search moves past such a job when the burst is not its next one.
+// Matches an accepted AR against the jobs of the port in queue order. The
+// oldest job that still owes reads may take any of its next bursts. The job
+// right behind it may take only its next table block, and only once the
+// oldest has issued every table block. Nothing else of a later job is taken.
+//
+// Bursts of a job whose read error has been issued may be dropped by the
+// design, so such a job stops holding back the jobs behind it. Once a later
+// job has read past it, the reads it skipped are closed and may not follow.
 extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, int *resp) {
   uint64_t addr = static_cast<uint64_t>(addr_arg) & AddrMask;
+  const std::deque<int> &queue = port_jobs[port];
   *job_id = 0;
   *resp = 0;
-  for (int id : port_jobs[port]) {
-    Job &job = jobs[id];
-    bool pending = false;
-    for (int c = 0; c < NumCategories; ++c)
-      if (job.next[c] < job.by_category[c].size()) pending = true;
-    if (!pending) continue;
 
-    for (int c = 0; c < NumCategories; ++c) {
-      if (job.next[c] >= job.by_category[c].size()) continue;
-      const ExpectedBurst &e = job.bursts[job.by_category[c][job.next[c]]];
-      if (e.addr != addr || e.beats != static_cast<uint32_t>(beats)) continue;
-
-      char text[160];
-      describe(job, text, sizeof text);
-      if (job.reads_issued == 0 && job.desc.op() == rpa::Op::Merge && !earlier_jobs_done(port, id)) {
-        printf("ERROR port %d: merge reads 0x%010" PRIx64 " before every earlier job is done\n", port, addr);
-        printf("  %s\n", text);
-        return 1;
-      }
-      if (c != CatTable && job.tables_read < e.tables_before) {
-        printf("ERROR port %d: %s burst 0x%010" PRIx64 " read before %d table blocks (read %d)\n", port,
-               CategoryNames[c], addr, e.tables_before, job.tables_read);
-        printf("  %s\n", text);
-        return 1;
-      }
-      ++job.next[c];
-      if (c == CatTable) ++job.tables_read;
-      ++job.reads_issued;
-      ++job.outstanding;
-      ++port_outstanding[port];
-      *job_id = id;
-      if (job.read_failed && job.read_inject_later) *resp = job.read_inject_resp;
-      if (c == job.read_inject_category && e.index == job.read_inject_index) {
-        *resp = job.read_inject_resp;
-        job.read_failed = true;
-        job.read_inject_outstanding = port_outstanding[port] - 1;
-      }
-      return 0;
+  int oldest = -1;  // position of the oldest job that still owes reads
+  for (int position = 0; position < static_cast<int>(queue.size()); ++position) {
+    Job &job = jobs[queue[position]];
+    int c = next_match(job, addr, beats);
+    if (c < 0) {
+      if (oldest < 0 && owes_any(job) && !job.read_failed) oldest = position;
+      continue;
     }
-    if (job.read_failed) continue;
 
     char text[160];
     describe(job, text, sizeof text);
-    printf("ERROR port %d: read burst 0x%010" PRIx64 " x%d is not the next expected burst of %s\n", port,
-           addr, beats, text);
-    for (int c = 0; c < NumCategories; ++c)
-      if (job.next[c] < job.by_category[c].size()) {
-        const ExpectedBurst &e = job.bursts[job.by_category[c][job.next[c]]];
-        printf("  next %s burst %d: 0x%010" PRIx64 " x%u\n", CategoryNames[c], e.index, e.addr, e.beats);
-      }
+    const ExpectedBurst &e = job.bursts[job.by_category[c][job.next[c]]];
+    if (job.reads_closed || (c == CatTable && job.tables_closed)) {
+      printf("ERROR port %d: %s burst 0x%010" PRIx64 " after a later job has read past it\n", port,
+             CategoryNames[c], addr);
+      printf("  %s\n", text);
+      return 1;
+    }
+    bool table_ahead =
+        oldest >= 0 && c == CatTable && position == oldest + 1 && !owes(jobs[queue[oldest]], CatTable);
+    if (oldest >= 0 && !table_ahead) {
+      char ahead[160];
+      describe(jobs[queue[oldest]], ahead, sizeof ahead);
+      printf("ERROR port %d: %s burst 0x%010" PRIx64 " of a later job while an earlier job owes reads\n",
+             port, CategoryNames[c], addr);
+      printf("  burst of %s\n  owed by %s\n", text, ahead);
+      print_next(jobs[queue[oldest]]);
+      return 1;
+    }
+    if (job.reads_issued == 0 && job.desc.op() == rpa::Op::Merge && !earlier_jobs_done(port, job.id)) {
+      printf("ERROR port %d: merge reads 0x%010" PRIx64 " before every earlier job is done\n", port, addr);
+      printf("  %s\n", text);
+      return 1;
+    }
+    if (c != CatTable && job.tables_read < e.tables_before) {
+      printf("ERROR port %d: %s burst 0x%010" PRIx64 " read before %d table blocks (read %d)\n", port,
+             CategoryNames[c], addr, e.tables_before, job.tables_read);
+      printf("  %s\n", text);
+      return 1;
+    }
+
+    // Earlier jobs may not read again, except the non-table reads of the job
+    // right ahead of a table block.
+    for (int earlier = 0; earlier < position; ++earlier) {
+      Job &passed = jobs[queue[earlier]];
+      if (c == CatTable && earlier == position - 1)
+        passed.tables_closed = true;
+      else
+        passed.reads_closed = true;
+    }
+
+    ++job.next[c];
+    if (c == CatTable) ++job.tables_read;
+    ++job.reads_issued;
+    ++job.outstanding;
+    ++port_outstanding[port];
+    *job_id = job.id;
+    if (job.read_failed && job.read_inject_later) *resp = job.read_inject_resp;
+    if (c == job.read_inject_category && e.index == job.read_inject_index) {
+      *resp = job.read_inject_resp;
+      job.read_failed = true;
+      job.read_inject_outstanding = port_outstanding[port] - 1;
+    }
+    return 0;
+  }
+
+  if (oldest < 0) {
+    printf("ERROR port %d: read burst 0x%010" PRIx64 " x%d belongs to no queued job\n", port, addr, beats);
     return 1;
   }
-  printf("ERROR port %d: read burst 0x%010" PRIx64 " x%d belongs to no queued job\n", port, addr, beats);
+  char text[160];
+  describe(jobs[queue[oldest]], text, sizeof text);
+  printf("ERROR port %d: read burst 0x%010" PRIx64 " x%d is not the next expected burst of %s\n", port,
+         addr, beats, text);
+  print_next(jobs[queue[oldest]]);
+  if (oldest + 1 < static_cast<int>(queue.size()) && !owes(jobs[queue[oldest]], CatTable)) {
+    const Job &behind = jobs[queue[oldest + 1]];
+    if (owes(behind, CatTable) && !behind.tables_closed) {
+      const ExpectedBurst &e = behind.bursts[behind.by_category[CatTable][behind.next[CatTable]]];
+      printf("  or table burst %d of job %d: 0x%010" PRIx64 " x%u\n", e.index, behind.id, e.addr, e.beats);
+    }
+  }
   return 1;
 }
 

@@ -44,3 +44,22 @@ endef
 
 TB_TEST_NAMES := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF { print $$1 }')
 $(foreach test,$(TB_TEST_NAMES),$(eval $(call TB_TEST_RULE,$(test))))
+
+# READ ORDER CHECK
+# The read-order check of the memory model is driven directly with legal and
+# illegal burst sequences, so its one-job-ahead rule is exercised whatever
+# order the walker issues.
+TB_MEM_TEST := $(BUILD)/unit/tb_mem/rpa_tb_mem_test
+TB_MEM_TEST_CPP := dv/tb/rpa_tb_mem_test.cpp dv/tb/rpa_tb_mem.cpp dv/model/rpa_model.cpp
+
+.PHONY: unit-tb_mem
+UNIT_TESTS += unit-tb_mem
+
+$(TB_MEM_TEST): $(TB_MEM_TEST_CPP) dv/model/rpa_model.h
+	mkdir -p $(dir $@)
+	g++ -O1 -std=c++17 -Wall -Wextra -Idv/model \
+	  -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd -o $@ $(TB_MEM_TEST_CPP)
+
+unit-tb_mem: $(TB_MEM_TEST)
+	@$(TB_MEM_TEST) > $(dir $(TB_MEM_TEST))/run.log || { cat $(dir $(TB_MEM_TEST))/run.log; exit 1; }
+	@grep -E '^(FAIL|PASSED|FAILED)' $(dir $(TB_MEM_TEST))/run.log
