@@ -18,6 +18,8 @@ constexpr int32_t ShiftWide = 150;
 
 constexpr int FactShiftWide = 1;
 constexpr int FactSharedPage = 2;
+constexpr int FactMaskedNanValue = 4;
+constexpr int FactUnderflowSpecialValue = 8;
 
 uint32_t read32(uint64_t addr) { return static_cast<uint32_t>(tb_mem_read32(static_cast<long long>(addr & AddrMask))); }
 
@@ -36,6 +38,21 @@ float page_score(uint32_t bits) {
   return value;
 }
 
+// Element kinds of a stored row: 1 for a NaN, 2 for a NaN or an infinity
+int row_specials(const uint8_t *row, uint32_t dim, rpa::Fmt fmt) {
+  int kinds = 0;
+  for (uint32_t j = 0; j < dim; ++j) {
+    if (fmt == rpa::Fmt::Fp8) {
+      if ((row[j] & 0x7f) == 0x7f) kinds |= 3;
+      continue;
+    }
+    const uint32_t bits = row[2 * j] | (row[2 * j + 1] << 8);
+    if (((bits >> 7) & 0xff) != 0xff) continue;
+    kinds |= (bits & 0x7f) != 0 ? 3 : 2;
+  }
+  return kinds;
+}
+
 uint32_t float_bits(float value) {
   uint32_t bits;
   std::memcpy(&bits, &value, sizeof bits);
@@ -44,10 +61,12 @@ uint32_t float_bits(float value) {
 
 }  // namespace
 
-// Softmax shifts and shared physical pages of an attention job, read from the
+// Softmax shifts, shared physical pages, NaN values of masked rows and
+// special values of underflowed tokens of an attention job, read from the
 // testbench memory when the job is rung.
 extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_begin, long long bt_addr,
-                                   long long k_base, int page_stride, int k_scale, long long q_addr) {
+                                   long long k_base, long long v_base, int page_stride, int k_scale,
+                                   long long q_addr) {
   const auto fmt = static_cast<rpa::Fmt>((cfg >> 4) & 3);
   const uint32_t dim = (static_cast<uint32_t>(cfg) >> 8) & 0xff;
   const uint32_t heads = (static_cast<uint32_t>(cfg) >> 16) & 0xf;
@@ -67,22 +86,33 @@ extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_
   const uint32_t constant = rpa::score_constant(static_cast<uint32_t>(k_scale), dim);
   std::vector<bool> empty(heads, true);
   std::vector<int32_t> runmax(heads, 0);
-  std::vector<uint8_t> key(row_bytes);
+  std::vector<uint8_t> row_data(row_bytes);
+  std::vector<float> scores(PageTokens * heads);
+  std::vector<int> value_kinds(PageTokens);
   std::set<uint32_t> physical_seen;
   int facts = 0;
 
   for (uint32_t page = first / PageTokens; page <= (end - 1) / PageTokens; ++page) {
     const uint32_t physical = read32(static_cast<uint64_t>(bt_addr) + 4ull * page);
     if (!physical_seen.insert(physical).second) facts |= FactSharedPage;
-    const uint64_t page_base = static_cast<uint64_t>(k_base) + uint64_t{physical} * static_cast<uint32_t>(page_stride);
+    const uint64_t page_offset = uint64_t{physical} * static_cast<uint32_t>(page_stride);
+    const uint64_t key_page = static_cast<uint64_t>(k_base) + page_offset;
+    const uint64_t value_page = static_cast<uint64_t>(v_base) + page_offset;
 
     std::vector<float> page_max(heads, -INFINITY);
     for (uint32_t row = 0; row < PageTokens; ++row) {
       const uint64_t token = uint64_t{page} * PageTokens + row;
-      if (token < first || token >= end) continue;
-      read_bytes(page_base + uint64_t{row} * row_bytes, key.data(), row_bytes);
+      const bool attended = token >= first && token < end;
+      read_bytes(value_page + uint64_t{row} * row_bytes, row_data.data(), row_bytes);
+      value_kinds[row] = row_specials(row_data.data(), dim, fmt);
+      if (!attended && (value_kinds[row] & 1) != 0) facts |= FactMaskedNanValue;
+      for (uint32_t h = 0; h < heads; ++h) scores[row * heads + h] = -INFINITY;
+      if (!attended) continue;
+
+      read_bytes(key_page + uint64_t{row} * row_bytes, row_data.data(), row_bytes);
       for (uint32_t h = 0; h < heads; ++h) {
-        const float score = page_score(rpa::score(&query[h * dim], key.data(), fmt, dim, constant));
+        const float score = page_score(rpa::score(&query[h * dim], row_data.data(), fmt, dim, constant));
+        scores[row * heads + h] = score;
         page_max[h] = std::max(page_max[h], score);
       }
     }
@@ -98,6 +128,13 @@ extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_
       } else {
         runmax[h] = ceiling;
         empty[h] = false;
+      }
+
+      // A finite score below m - 255 gives a probability that underflows to zero.
+      for (uint32_t row = 0; row < PageTokens; ++row) {
+        const double score = scores[row * heads + h];
+        const bool underflow = score != -INFINITY && score < static_cast<double>(runmax[h]) - 255.0;
+        if (underflow && (value_kinds[row] & 2) != 0) facts |= FactUnderflowSpecialValue;
       }
     }
   }

@@ -17,6 +17,7 @@ module rpa_cover
     input logic                    m_axi_arready,
     input logic [     IdWidth-1:0] m_axi_arid,
     input logic [   AddrWidth-1:0] m_axi_araddr,
+    input logic [             7:0] m_axi_arlen,
     input logic                    m_axi_rvalid,
     input logic                    m_axi_rready,
     input logic [     IdWidth-1:0] m_axi_rid,
@@ -44,6 +45,7 @@ module rpa_cover
     input int win_begin,
     input longint bt_addr,
     input longint k_base,
+    input longint v_base,
     input int page_stride,
     input int k_scale,
     input longint q_addr
@@ -51,7 +53,10 @@ module rpa_cover
 
   localparam int FactShiftWide = 1;
   localparam int FactSharedPage = 2;
+  localparam int FactMaskedNanValue = 4;
+  localparam int FactUnderflowSpecialValue = 8;
   localparam longint TokensPerPage = longint'(PageTokens);
+  localparam longint ShortJobTokens = 4 * TokensPerPage;
   localparam fp32_t Fp32One = 32'h3F80_0000;
 
   // EVENTS
@@ -92,7 +97,12 @@ module rpa_cover
     EV_INTERLEAVED_BEATS,
     EV_RESET_WITH_READS,
     EV_RESET_WITH_WRITES,
-    EV_APB_AFTER_RESET
+    EV_APB_AFTER_RESET,
+    EV_TABLE_AHEAD,
+    EV_MASKED_NAN_VALUE,
+    EV_UNDERFLOW_SPECIAL_VALUE,
+    EV_DESC_ERROR_BEHIND_RUNNING,
+    EV_SHORT_JOBS_OVERLAP
   } event_e;
 
   typedef enum int {
@@ -130,6 +140,16 @@ module rpa_cover
     logic [31:0] status;
     bit          done_seen;
     int          facts;
+    longint      table_left;      // bytes not yet requested
+    longint      query_left;
+    longint      page_left;
+    longint      partial_left;
+    bit          table_started;
+    int          in_flight;       // bursts whose last beat has not returned
+    bit          closed;          // a read of the job returned an error
+    bit          faulty;          // descriptor error
+    bit          short_job;
+    bit          behind_running;  // queued while an earlier job was reading
   } entry_t;
 
   typedef struct {
@@ -138,6 +158,7 @@ module rpa_cover
     bit         record_header;
     int         beat;
     bit         error;
+    int         owner;
   } read_burst_t;
 
   typedef struct {
@@ -223,6 +244,11 @@ module rpa_cover
       bins reset_with_reads_in_flight = {EV_RESET_WITH_READS};
       bins reset_with_writes_in_flight = {EV_RESET_WITH_WRITES};
       bins apb_first_cycle_after_reset = {EV_APB_AFTER_RESET};
+      bins table_read_ahead_of_pages = {EV_TABLE_AHEAD};
+      bins masked_nan_value_in_page = {EV_MASKED_NAN_VALUE};
+      bins underflowed_token_special_value = {EV_UNDERFLOW_SPECIAL_VALUE};
+      bins descriptor_error_behind_running_job = {EV_DESC_ERROR_BEHIND_RUNNING};
+      bins short_jobs_overlap_on_reads = {EV_SHORT_JOBS_OVERLAP};
     }
   endgroup
 
@@ -343,6 +369,38 @@ module rpa_cover
     return ((addr - base) & AddrMask) < bytes;
   endfunction
 
+  // READ VOLUME
+  function automatic longint table_first_block(regs_t desc);
+    return (4 * (range_first(desc) / TokensPerPage)) / 256 * 256;
+  endfunction
+
+  function automatic longint table_bytes(regs_t desc);
+    longint last_block = (4 * ((longint'(desc[REG_TOK_END]) - 1) / TokensPerPage)) / 256 * 256;
+    if (range_tokens(desc) == 0) return 0;
+    return last_block - table_first_block(desc) + 256;
+  endfunction
+
+  // K and V blocks of 256 bytes that hold an attended row
+  function automatic longint page_bytes(regs_t desc);
+    longint row_bytes = longint'(dim_of(desc)) * (format_of(desc) == FMT_BF16 ? 2 : 1);
+    longint first = range_first(desc);
+    longint last = longint'(desc[REG_TOK_END]) - 1;
+    longint total = 0;
+    if (range_tokens(desc) == 0) return 0;
+    for (longint page = first / TokensPerPage; page <= last / TokensPerPage; page++) begin
+      longint page_first = page * TokensPerPage;
+      longint row_first = first > page_first ? first - page_first : 0;
+      longint row_last = last < page_first + TokensPerPage - 1 ? last - page_first : TokensPerPage - 1;
+      total += 2 * 256 * ((row_last * row_bytes + row_bytes - 1) / 256 - row_first * row_bytes / 256 + 1);
+    end
+    return total;
+  endfunction
+
+  function automatic bit short_range(regs_t desc);
+    return attention_op(desc) && descriptor_faults(desc) == '0 && range_tokens(desc) > 0 &&
+        range_tokens(desc) <= ShortJobTokens;
+  endfunction
+
   // MONITOR STATE
   regs_t        staged;
   entry_t       entries      [QueueDepth];
@@ -365,7 +423,8 @@ module rpa_cover
         entry: -1,
         record_header: 1'b0,
         beat: 0,
-        error: 1'b0
+        error: 1'b0,
+        owner: -1
     };
     for (int i = 0; i < occupied; i++) begin
       int     index = (oldest + i) % QueueDepth;
@@ -420,8 +479,21 @@ module rpa_cover
     regs_t  desc = staged;
     longint table_addr = addr_of(desc, REG_BT_LO);
     longint key_base = addr_of(desc, REG_K_LO);
+    longint value_base = addr_of(desc, REG_V_LO);
     longint query_addr = addr_of(desc, REG_Q_LO);
+    longint elem_bytes = longint'(heads_of(desc)) * dim_of(desc);
+    bit     good = descriptor_faults(desc) == '0;
+    longint table_volume = 0;
+    longint query_volume = 0;
+    longint page_volume = 0;
+    longint partial_volume = 0;
     int     facts = 0;
+    if (good && attention_op(desc)) begin
+      table_volume = table_bytes(desc);
+      query_volume = 2 * elem_bytes;
+      page_volume  = page_bytes(desc);
+    end
+    if (good && op_of(desc) == OP_MERGE) partial_volume = records_of(desc) * (64 + 4 * elem_bytes);
     if (descriptor_faults(desc) == '0 && attention_op(desc))
       facts = rpa_cover_job_facts(
           int'(desc[REG_CFG]),
@@ -430,6 +502,7 @@ module rpa_cover
           int'(desc[REG_WIN_BEGIN]),
           table_addr,
           key_base,
+          value_base,
           int'(desc[REG_PAGE_STRIDE]),
           int'(desc[REG_K_SCALE]),
           query_addr
@@ -452,7 +525,22 @@ module rpa_cover
           ) == 128)
         events.sample(EV_BF16_BEHIND_FP8);
     end
-    entries[next_entry] = '{desc: desc, status: '0, done_seen: 1'b0, facts: facts};
+    entries[next_entry] = '{
+        desc: desc,
+        status: '0,
+        done_seen: 1'b0,
+        facts: facts,
+        table_left: table_volume,
+        query_left: query_volume,
+        page_left: page_volume,
+        partial_left: partial_volume,
+        table_started: 1'b0,
+        in_flight: 0,
+        closed: 1'b0,
+        faulty: !good,
+        short_job: short_range(desc),
+        behind_running: 1'b0
+    };
     next_entry = (next_entry + 1) % QueueDepth;
     occupied++;
   endfunction
@@ -476,6 +564,8 @@ module rpa_cover
       events.sample(EV_ODD_HEADS_D64);
     if ((entry.facts & FactShiftWide) != 0) events.sample(EV_SHIFT_ABOVE_150);
     if ((entry.facts & FactSharedPage) != 0) events.sample(EV_SHARED_PAGE);
+    if ((entry.facts & FactMaskedNanValue) != 0) events.sample(EV_MASKED_NAN_VALUE);
+    if ((entry.facts & FactUnderflowSpecialValue) != 0) events.sample(EV_UNDERFLOW_SPECIAL_VALUE);
     if ((field_checks(desc) & merge_checks()) != '0) events.sample(EV_UNUSED_MERGE_FIELDS);
   endfunction
 
@@ -503,6 +593,7 @@ module rpa_cover
       end
       ERR_DESC: begin
         checks_t bad = descriptor_faults(entry.desc);
+        if (entry.behind_running) events.sample(EV_DESC_ERROR_BEHIND_RUNNING);
         for (int check = 0; check < NUM_CHECKS; check++) begin
           if ($onehot(bad) && bad[check]) descriptor_errors.sample(check_e'(check));
         end
@@ -556,8 +647,87 @@ module rpa_cover
     return 1'b0;
   endfunction
 
+  // Which job a read burst belongs to, from the bytes that each job has
+  // still to request. A burst outside every table, query and record window
+  // goes to the oldest job that still has pages to read.
+  function automatic int read_owner(longint addr, output read_kind_e kind);
+    kind = READ_OTHER;
+    for (int i = 0; i < occupied; i++) begin
+      int     index = (oldest + i) % QueueDepth;
+      regs_t  desc = entries[index].desc;
+      longint elem_bytes = longint'(heads_of(desc)) * dim_of(desc);
+      if (entries[index].closed) continue;
+      if (entries[index].table_left > 0 && in_window(
+              addr, addr_of(desc, REG_BT_LO) + table_first_block(desc), table_bytes(desc)
+          )) begin
+        kind = READ_TABLE;
+        return index;
+      end
+      if (entries[index].query_left > 0 && in_window(
+              addr, addr_of(desc, REG_Q_LO), 2 * elem_bytes
+          )) begin
+        kind = READ_QUERY;
+        return index;
+      end
+      if (entries[index].partial_left > 0)
+        for (int record = 0; record < records_of(desc); record++) begin
+          longint base = addr_of(desc, REG_PART_LO) + longint'(record) * desc[REG_PART_STRIDE];
+          if (in_window(addr, base, 256 + 4 * elem_bytes)) begin
+            kind = READ_PARTIAL;
+            return index;
+          end
+        end
+    end
+    for (int i = 0; i < occupied; i++) begin
+      int index = (oldest + i) % QueueDepth;
+      if (!entries[index].closed && entries[index].page_left > 0) begin
+        kind = READ_KV;
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A job that issues a read is running, so every descriptor error queued
+  // behind it waits on a running job. A page read of a job after a table
+  // read of a later job shows that table read issued ahead of the page.
+  function automatic void account_read(int owner, read_kind_e kind, longint bytes);
+    int position = (owner - oldest + QueueDepth) % QueueDepth;
+    for (int i = position + 1; i < occupied; i++) begin
+      int index = (oldest + i) % QueueDepth;
+      if (entries[index].faulty) entries[index].behind_running = 1'b1;
+    end
+
+    case (kind)
+      READ_TABLE: begin
+        entries[owner].table_left -= bytes;
+        entries[owner].table_started = 1'b1;
+      end
+      READ_QUERY:   entries[owner].query_left -= bytes;
+      READ_PARTIAL: entries[owner].partial_left -= bytes;
+      default: begin
+        entries[owner].page_left -= bytes;
+        for (int i = position + 1; i < occupied; i++) begin
+          int index = (oldest + i) % QueueDepth;
+          if (entries[index].table_started && !entries[index].closed) events.sample(EV_TABLE_AHEAD);
+        end
+      end
+    endcase
+
+    if (entries[owner].short_job)
+      for (int i = 0; i < position; i++) begin
+        int index = (oldest + i) % QueueDepth;
+        if (entries[index].in_flight > 0 && entries[index].short_job)
+          events.sample(EV_SHORT_JOBS_OVERLAP);
+      end
+    entries[owner].in_flight++;
+  endfunction
+
   function automatic void read_request();
     read_burst_t burst = classify_read(longint'(m_axi_araddr));
+    read_kind_e  kind;
+    burst.owner = read_owner(longint'(m_axi_araddr), kind);
+    if (burst.owner >= 0) account_read(burst.owner, kind, 32 * (longint'(m_axi_arlen) + 1));
     reads[m_axi_arid].push_back(burst);
     reads_open++;
     if (reads_open == RobSlots) events.sample(EV_READS_32);
@@ -568,7 +738,10 @@ module rpa_cover
     if (reads[id].size() == 0) return;
     if (interleaved(id)) events.sample(EV_INTERLEAVED_BEATS);
 
-    if (m_axi_rresp != 2'b00) reads[id][0].error = 1'b1;
+    if (m_axi_rresp != 2'b00) begin
+      reads[id][0].error = 1'b1;
+      if (reads[id][0].owner >= 0) entries[reads[id][0].owner].closed = 1'b1;
+    end
     if (reads[id][0].record_header && reads[id][0].beat == 1) begin
       regs_t desc = entries[reads[id][0].entry].desc;
       for (int h = 0; h < heads_of(desc); h++) begin
@@ -586,6 +759,7 @@ module rpa_cover
         READ_PARTIAL: events.sample(EV_READ_ERROR_PARTIAL);
         default: ;
       endcase
+    if (reads[id][0].owner >= 0) entries[reads[id][0].owner].in_flight--;
     void'(reads[id].pop_front());
     reads_open--;
   endfunction
