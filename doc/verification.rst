@@ -24,7 +24,24 @@ Memory model
 - a reset per port that drops that port's outstanding transactions;
 - assertions: burst size and length, no 256-byte crossing, all strobes set,
   no write outside the job's output, no byte written twice, every read burst
-  expected and read once, and read order within each category.
+  expected and read once, read order within each category, and read order
+  across jobs.
+
+The order across jobs is the one of the interface specification, section
+AXI reads. The model matches each accepted AR against the jobs of its port in
+queue order:
+
+- the oldest job that still owes reads may issue any of its next bursts;
+- the job right behind it may issue its next block-table burst once the
+  oldest has issued every block-table burst, and nothing else;
+- no read of a job two or more places behind the oldest is accepted.
+
+A job whose read error has been issued may drop the rest of its bursts, so
+it stops holding back the jobs behind it. Once a later job has read past it,
+it may not read again. We count a descriptor-error job as a place in the
+queue, because the specification speaks of the next job without exception.
+A block table of the job behind a descriptor error is therefore refused
+while the job ahead of the error still owes reads.
 
 Unit testbenches
 ----------------
@@ -63,6 +80,12 @@ Unit testbenches
    * - ``unit-frontend``
      - command front end
      - registers, queue, dispatch, interrupt, reset
+   * - ``unit-tb_mem``
+     - memory model read order
+     - legal and illegal burst sequences across jobs: a block table one job
+       ahead, before the oldest job's last block table, two jobs ahead and
+       behind a descriptor error, a later job's query, a shared block table,
+       and a failed job that reads after a later job
 
 Top-level tests
 ---------------
@@ -96,10 +119,74 @@ Top-level tests
        (online rescaling against the float64 two-pass result), a merge of
        16 records with empty, fully masked and poisoned records
    * - ``top-perf_port``
-     - port busy for FP8, d = 128, G = 1 to 4, 4,096 tokens
+     - port busy for FP8, d = 128, G = 1 to 4, 4,096 tokens, then a stream
+       of 64 back-to-back 64-token jobs at G = 4 with the queue kept full
    * - ``top-perf_mult``
-     - multiplier busy for FP8, d = 128, G = 8, 4,096 tokens (d = 64
-       reported)
+     - multiplier busy for FP8, d = 128, G = 8, 4,096 tokens, then FP8 at
+       d = 64 and BF16 at d = 128
+   * - ``top-stale_staging``
+     - the first job after power-up on each copy over tokens [0, 17), so
+       most of a staging slot keeps its random power-up contents, then
+       pairs in every format and d where a job with NaN in every value (and
+       key) row is followed by one whose masked rows, at the start or end of
+       a page, hold NaN and infinity; the last pair on a busy port
+   * - ``top-underflow``
+     - one score about 400 above the rest, and NaN or infinite values in
+       attended tokens whose probability underflows, in the page of the high
+       score and in later pages; outputs and NaN flag checked against the
+       model and against the underflow rule alone
+   * - ``top-queue_order``
+     - two descriptor errors and a good job queued behind a 4,096-token
+       job; the errors must stay queued until the long job is done, and
+       ``irq`` must not rise before its last write response
+
+Performance figures
+-------------------
+
+The perf tests time each measurement themselves. Only the last job of a
+measurement enables its interrupt, and the elapsed time runs from the first
+doorbell to the cycle in which ``irq`` is first seen high. The memory model
+counts the R beats, and the row products come from the job geometry with the
+table of the interface specification, section Registers. ``CNT_RBEATS`` and
+``CNT_SCORE`` must equal these counts, and ``CNT_CYCLES`` must lie between 1
+and the elapsed time. Any difference fails the test, reported figures
+included.
+
+The busy figures divide the testbench counts by the elapsed time. That time
+also holds the doorbell, the start and the write-back tail, so a figure is
+never above the same figure taken from the counters. Both are printed on the
+``PERF`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - test
+     - status
+   * - port busy, FP8, d = 128, G = 1 to 4, 4,096 tokens
+     - ``top-perf_port``
+     - target, at least 0.85
+   * - port busy, 64 back-to-back 64-token jobs, FP8, d = 128, G = 4
+     - ``top-perf_port``
+     - reported
+   * - multiplier busy, FP8, d = 128, G = 8, 4,096 tokens
+     - ``top-perf_mult``
+     - target, at least 0.90
+   * - multiplier busy, FP8, d = 64, G = 8, 4,096 tokens
+     - ``top-perf_mult``
+     - reported
+   * - multiplier busy, BF16, d = 128, G = 8, 4,096 tokens
+     - ``top-perf_mult``
+     - reported
+   * - busy figures from ``CNT_CYCLES``
+     - both
+     - reported
+   * - output elements within 2 and 4 BF16 ulp of float64
+     - tests marked ``f64``
+     - target, the bound of the numerics specification
+   * - line and branch coverage of the shipped RTL
+     - ``make coverage``
+     - target, see Coverage
 
 Invariants
 ----------
@@ -124,6 +211,43 @@ macro models excluded), or if a cover point of ``dv/coverage/rpa_cover.sv``
 is not hit. The cover points are bound to the top's ports and follow the
 tests above and the review table. Every exclusion is listed with its reason
 in ``dv/coverage/exclusions.txt``.
+
+Some cover points need to know which job a read belongs to. The monitor
+computes, at each doorbell, the block-table, query, page and record bytes
+that the job must read, and gives each AR to the oldest job that still has
+bytes of that kind to request inside the matching window. A burst outside
+every window is a page read of the oldest job with page bytes left. A job
+whose read returns an error is dropped from this accounting. Facts that
+depend on memory contents (scores, values of masked rows) are read from the
+testbench memory through DPI when the job is rung, and sampled when the job
+completes without error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+   * - ``table_read_ahead_of_pages``
+     - a page read of a job is issued after a block-table read of a later
+       job
+   * - ``masked_nan_value_in_page``
+     - a job completes whose attended pages hold a masked row with a NaN
+       value
+   * - ``underflowed_token_special_value``
+     - a job completes in which an attended token with a finite score more
+       than 255 below its page's running maximum has a NaN or infinite
+       value
+   * - ``descriptor_error_behind_running_job``
+     - a descriptor error completes after a read of an earlier job was
+       issued while it was queued
+   * - ``short_jobs_overlap_on_reads``
+     - a read of a job of 1 to 64 attended tokens is issued while a read of
+       an earlier such job is in flight
+
+``table_read_ahead_of_pages`` is only reached by a walker that reads the
+next job's block table before the last pages of the current job. A walker
+that takes one job at a time never hits it, and ``make coverage`` then
+reports it unhit.
 
 Mutants
 -------
