@@ -425,8 +425,8 @@ A job's reads may start before earlier jobs complete, so the inputs of a job
 must not overlap the output of an earlier job in the queue. If they do, the
 data read is undefined, but the job still completes. Block-table reads run
 at most one job ahead: once every block-table read of a job has been issued,
-the block-table reads of the next job may be issued before the other reads
-of the first job. Every other read of a job follows every read of the jobs
+the block-table reads of the next job that reads at all (descriptor-error
+jobs read nothing) may be issued before the other reads of the first job. Every other read of a job follows every read of the jobs
 before it. A merge job is the one exception to the overlap rule. It issues
 its first read only after every earlier job of the queue is done, so it
 reads partial records written by earlier jobs of the same copy.

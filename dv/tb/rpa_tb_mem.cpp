@@ -413,8 +413,12 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
       printf("  %s\n", text);
       return 1;
     }
-    bool table_ahead =
-        oldest >= 0 && c == CatTable && position == oldest + 1 && !owes(jobs[queue[oldest]], CatTable);
+    // A descriptor-error job reads nothing, so the job behind the oldest is
+    // the next one in the queue that reads at all.
+    bool next_reader = oldest >= 0 && position > oldest;
+    for (int between = oldest + 1; next_reader && between < position; ++between)
+      if (!jobs[queue[between]].bursts.empty()) next_reader = false;
+    bool table_ahead = next_reader && c == CatTable && !owes(jobs[queue[oldest]], CatTable);
     if (oldest >= 0 && !table_ahead) {
       char ahead[160];
       describe(jobs[queue[oldest]], ahead, sizeof ahead);
@@ -440,7 +444,7 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
     // right ahead of a table block.
     for (int earlier = 0; earlier < position; ++earlier) {
       Job &passed = jobs[queue[earlier]];
-      if (c == CatTable && earlier == position - 1)
+      if (table_ahead ? earlier == oldest : (c == CatTable && earlier == position - 1))
         passed.tables_closed = true;
       else
         passed.reads_closed = true;
