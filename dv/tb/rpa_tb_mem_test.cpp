@@ -191,7 +191,8 @@ void behind_descriptor_error() {
   TestJob bad = make_job(0, 40, 0, 3);
   TestJob third = make_job(0, 40);
   issue(first, name, "first table block");
-  expect(offer(third.reads[0]), false, name, "table block behind a descriptor error");
+  issue(third, name, "table block of the job behind a descriptor error");
+  expect(offer(third.reads[third.next]), false, name, "query of the job behind a descriptor error");
   issue_rest(first, name, "rest of the first job");
   issue_rest(third, name, "job behind the descriptor error");
 }
