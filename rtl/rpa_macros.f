@@ -1,1 +1,2 @@
 macros/fakeregfile_128x64.sv
+macros/fakeregfile_64x64.sv

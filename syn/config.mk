@@ -40,12 +40,6 @@ export SYNTH_KEEP_MODULES = \
   rpa_value_acc$$rpa_top.u_value_acc \
   rpa_merge_wb$$rpa_top.u_merge_wb
 
-# The score unit query register file (64 x 256 bits) is inferred as a memory
-# because of its indexed write, although it is meant to be flip-flops read a
-# whole row at a time. The limit is raised to its size so that it maps to
-# flip-flops. The report lists every inferred array over the default of 4,096
-# bits, so any other one is still caught.
-export SYNTH_MEMORY_MAX_BITS = 16384
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40

@@ -1,7 +1,8 @@
-// One-read one-write RAM with a registered read port, mapped to 128x64 register-file macros.
+// One-read one-write RAM with a registered read port and a bit write mask, tiled from register-file macros.
 module rpa_ram_1r1w #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 256,
+    parameter int unsigned MacroDepth = 128,  // 64 or 128 rows of 64 bits
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk,
@@ -9,6 +10,7 @@ module rpa_ram_1r1w #(
     input  logic                 we,
     input  logic [AddrWidth-1:0] waddr,
     input  logic [Width-1:0]     wdata,
+    input  logic [Width-1:0]     wmask,
 
     input  logic                 re,
     input  logic [AddrWidth-1:0] raddr,
@@ -17,7 +19,6 @@ module rpa_ram_1r1w #(
 
 `ifdef RPA_MACROS
   // MACRO TILING
-  localparam int unsigned MacroDepth = 128;
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
@@ -26,19 +27,27 @@ module rpa_ram_1r1w #(
   localparam int unsigned PaddedWidth = Columns * MacroWidth;
 
   logic [PaddedWidth-1:0] wdata_padded;
+  logic [PaddedWidth-1:0] wmask_padded;
   logic [Rows-1:0][PaddedWidth-1:0] rdata_rows;
   logic [RowSelWidth-1:0] read_row_q;
   logic [RowSelWidth-1:0] write_row;
   logic [RowSelWidth-1:0] read_row;
+  logic [MacroAddrWidth-1:0] macro_waddr;
+  logic [MacroAddrWidth-1:0] macro_raddr;
 
   assign wdata_padded = PaddedWidth'(wdata);
+  assign wmask_padded = PaddedWidth'(wmask);
 
   if (Rows > 1) begin : g_row_select
-    assign write_row = waddr[AddrWidth-1:MacroAddrWidth];
-    assign read_row  = raddr[AddrWidth-1:MacroAddrWidth];
+    assign write_row   = waddr[AddrWidth-1:MacroAddrWidth];
+    assign read_row    = raddr[AddrWidth-1:MacroAddrWidth];
+    assign macro_waddr = waddr[MacroAddrWidth-1:0];
+    assign macro_raddr = raddr[MacroAddrWidth-1:0];
   end else begin : g_row_single
-    assign write_row = '0;
-    assign read_row  = '0;
+    assign write_row   = '0;
+    assign read_row    = '0;
+    assign macro_waddr = MacroAddrWidth'(waddr);
+    assign macro_raddr = MacroAddrWidth'(raddr);
   end
 
   always_ff @(posedge clk) begin
@@ -47,17 +56,31 @@ module rpa_ram_1r1w #(
 
   for (genvar row = 0; row < Rows; row++) begin : g_rows
     for (genvar column = 0; column < Columns; column++) begin : g_columns
-      fakeregfile_128x64 u_macro (
-          .rclk      (clk),
-          .ren_in    (re && (read_row == RowSelWidth'(row))),
-          .raddr_in  (MacroAddrWidth'(raddr)),
-          .rdata_out (rdata_rows[row][column*MacroWidth+:MacroWidth]),
-          .wclk      (clk),
-          .wen_in    (we && (write_row == RowSelWidth'(row))),
-          .waddr_in  (MacroAddrWidth'(waddr)),
-          .wdata_in  (wdata_padded[column*MacroWidth+:MacroWidth]),
-          .wmask_in  ({MacroWidth{1'b1}})
-      );
+      if (MacroDepth == 64) begin : g_64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (re && (read_row == RowSelWidth'(row))),
+            .raddr_in (macro_raddr),
+            .rdata_out(rdata_rows[row][column*MacroWidth+:MacroWidth]),
+            .wclk     (clk),
+            .wen_in   (we && (write_row == RowSelWidth'(row))),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_padded[column*MacroWidth+:MacroWidth]),
+            .wmask_in (wmask_padded[column*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_128
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (re && (read_row == RowSelWidth'(row))),
+            .raddr_in (macro_raddr),
+            .rdata_out(rdata_rows[row][column*MacroWidth+:MacroWidth]),
+            .wclk     (clk),
+            .wen_in   (we && (write_row == RowSelWidth'(row))),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_padded[column*MacroWidth+:MacroWidth]),
+            .wmask_in (wmask_padded[column*MacroWidth+:MacroWidth])
+        );
+      end
     end
   end
 
@@ -67,7 +90,7 @@ module rpa_ram_1r1w #(
   logic [Width-1:0] memory[Depth];
 
   always_ff @(posedge clk) begin
-    if (we) memory[waddr] <= wdata;
+    if (we) memory[waddr] <= (memory[waddr] & ~wmask) | (wdata & wmask);
   end
 
   always_ff @(posedge clk) begin

@@ -3,31 +3,29 @@ interface rpa_ptile_if;
   import rpa_pkg::*;
 
   // TILE WRITES
-  logic  we;
-  logic  wbuf;
-  head_t whead;    // head of wprob0; wprob1 belongs to whead + 1
-  row_t  wtoken;
-  logic  wpair;
-  prob_t wprob0;
-  prob_t wprob1;
+  // The two writes of one cycle are either heads h and h + 1 of one token or
+  // tokens 2i and 2i + 1 of one head, so the owner's layout can take both.
+  logic  [1:0] we;
+  logic        wbuf;
+  head_t [1:0] whead;
+  row_t  [1:0] wtoken;
+  prob_t [1:0] wprob;
 
   // PAGE HAND-OFF
-  logic                 valid;
-  logic                 ready;   // the value work of the tile is done and its buffer is free
-  mark_e                mark;
-  tag_t                 tag;
-  logic                 buffer;
-  shift_t [NumHeads-1:0] shift;  // accumulator rescale 2^-shift
-  logic [NumHeads-1:0]  fresh;   // first contribution of the head: overwrite
+  logic                  valid;
+  logic                  ready;   // the value work of the tile is done and its buffer is free
+  mark_e                 mark;
+  tag_t                  tag;
+  logic                  buffer;
+  shift_t [NumHeads-1:0] shift;   // accumulator rescale 2^-shift
+  logic [NumHeads-1:0]   fresh;   // first contribution of the head: overwrite
 
   modport src(
       output we,
       output wbuf,
       output whead,
       output wtoken,
-      output wpair,
-      output wprob0,
-      output wprob1,
+      output wprob,
       output valid,
       output mark,
       output tag,
@@ -41,9 +39,7 @@ interface rpa_ptile_if;
       input wbuf,
       input whead,
       input wtoken,
-      input wpair,
-      input wprob0,
-      input wprob1,
+      input wprob,
       input valid,
       input mark,
       input tag,

@@ -1,4 +1,4 @@
-// Scaled base-2 scores, one or two heads of one token a transfer.
+// Scaled base-2 scores in page, head, token order: one or two heads of one token a transfer.
 interface rpa_score_if;
   import rpa_pkg::*;
 
@@ -6,10 +6,12 @@ interface rpa_score_if;
   logic  ready;
   mark_e mark;
   tag_t  tag;
-  head_t head;     // head of score0; score1 belongs to head + 1
+  head_t head;       // head of score0; score1 belongs to head + 1
   row_t  token;
-  logic  pair;     // score1 is valid
-  logic  last;     // last transfer of the page
+  row_t  row_first;  // attended rows of the page, the same on every transfer of the page
+  row_t  row_last;
+  logic  pair;       // score1 is valid
+  logic  last;       // last transfer of the page
   fp32_t score0;
   fp32_t score1;
 
@@ -19,6 +21,8 @@ interface rpa_score_if;
       output tag,
       output head,
       output token,
+      output row_first,
+      output row_last,
       output pair,
       output last,
       output score0,
@@ -31,10 +35,26 @@ interface rpa_score_if;
       input tag,
       input head,
       input token,
+      input row_first,
+      input row_last,
       input pair,
       input last,
       input score0,
       input score1,
       output ready
+  );
+  modport monitor(
+      input valid,
+      input ready,
+      input mark,
+      input tag,
+      input head,
+      input token,
+      input row_first,
+      input row_last,
+      input pair,
+      input last,
+      input score0,
+      input score1
   );
 endinterface

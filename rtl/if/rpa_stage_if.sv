@@ -1,10 +1,10 @@
-// Read port of a staging ring. Data follows one cycle after the enable.
+// Read port of a staging ring: one row of all sixteen macros, data one cycle after the enable.
 interface rpa_stage_if;
   import rpa_pkg::*;
 
-  logic                      ren;
-  logic [StageAddrWidth-1:0] addr;
-  data_t                     rdata;
+  logic                            ren;
+  logic [StageRowWidth-1:0]        addr;
+  logic [StageReadWidth-1:0]       rdata;
 
   modport owner(input ren, input addr, output rdata);
   modport reader(output ren, output addr, input rdata);

@@ -24,9 +24,15 @@ package rpa_pkg;
   // READ PATH
   localparam int unsigned RobSlots = 32;
   localparam int unsigned RobSlotWidth = $clog2(RobSlots);
-  localparam int unsigned StageBeats = 256;
-  localparam int unsigned StageAddrWidth = $clog2(StageBeats);
   localparam int unsigned StageSlotWidth = 3;
+
+  // STAGING RINGS: 16 macros of 64 words of 64 bits, one row of all 16 a read
+  localparam int unsigned StageMacros = 16;
+  localparam int unsigned StageWordWidth = 64;
+  localparam int unsigned StageRows = 64;
+  localparam int unsigned StageRowWidth = $clog2(StageRows);
+  localparam int unsigned StageReadWidth = StageMacros * StageWordWidth;
+  localparam int unsigned StageMacroWidth = $clog2(StageMacros);
 
   // ACCUMULATORS
   localparam int unsigned AccRows = 128;
@@ -147,7 +153,11 @@ package rpa_pkg;
   } rd_cmd_t;
 
   // PROBABILITY VALUE: sig * 2^(-nexp - 21), or exactly zero
+  // A token with attended clear contributes exactly zero whatever its value
+  // holds. An attended token with zero set follows the special-value rules of
+  // its value element.
   typedef struct packed {
+    logic                      attended;
     logic                      zero;
     logic [ProbExpWidth-1:0]   nexp;
     logic [ProbSigWidth-1:0]   sig;
