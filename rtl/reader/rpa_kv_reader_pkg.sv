@@ -10,6 +10,15 @@ package rpa_kv_reader_pkg;
   localparam int unsigned PageQueueDepth = StageSlotsMax + 2;
   localparam int unsigned BeatQueueDepth = 4;
 
+  // STAGING RING LAYOUT
+  localparam int unsigned BeatChunks = DataWidth / StageWordWidth;
+  localparam int unsigned ChunkWidth = $clog2(BeatChunks);
+
+  typedef enum logic {
+    STAGE_LINEAR = 1'b0,  // token-major, one K row a read
+    STAGE_SKEWED = 1'b1   // chunk c of token t in macro (t + c) mod 16
+  } stage_layout_e;
+
   // RELEASE STREAMS
   typedef enum logic [2:0] {
     DEST_TABLE   = 3'd0,

@@ -121,7 +121,9 @@ module rpa_kv_reader_release
 
   // STAGING RINGS
   // A dropped slot abandons any page still filling, so the ring slot is reused.
-  rpa_kv_reader_stage u_key (
+  rpa_kv_reader_stage #(
+      .Layout(STAGE_LINEAR)
+  ) u_key (
       .clk         (clk),
       .rst_n       (rst_n),
       .head_fmt    (head_info.fmt),
@@ -143,7 +145,9 @@ module rpa_kv_reader_release
       .stage       (key_stage)
   );
 
-  rpa_kv_reader_stage u_value (
+  rpa_kv_reader_stage #(
+      .Layout(STAGE_SKEWED)
+  ) u_value (
       .clk         (clk),
       .rst_n       (rst_n),
       .head_fmt    (head_info.fmt),

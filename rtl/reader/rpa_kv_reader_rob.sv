@@ -92,8 +92,7 @@ module rpa_kv_reader_rob
   logic                         head_complete;
   logic                         head_in_drop_job;
   logic                         head_dropping;
-  logic                         drop_active;
-  tag_t                         drop_tag;
+  logic [       QueueDepth-1:0] dropping_jobs;  // jobs whose later slots are dropped
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic [              Ids-1:0] id_queue_ready;  // room is guaranteed by the slot ring
@@ -214,7 +213,7 @@ module rpa_kv_reader_rob
   assign head_info        = slot_info[head];
   assign head_last        = (head_beat == slot_len[head]);
   assign head_complete    = (arrived[head] == ArrivedWidth'(slot_len[head]) + 1'b1);
-  assign head_in_drop_job = drop_active && (drop_tag == head_tag);
+  assign head_in_drop_job = dropping_jobs[head_tag];
   assign head_dropping    = slot_failed[head] || head_in_drop_job;
   assign head_abort       = head_in_drop_job;
 
@@ -223,19 +222,17 @@ module rpa_kv_reader_rob
   assign head_release     = head_valid && head_ready;
   assign free             = (head_release && (head_end || head_last)) || head_drop;
 
+  // One drop bit a job, because slots of two jobs interleave once the next
+  // job's block-table reads run ahead, and both jobs may fail.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_beat   <= '0;
-      drop_active <= 1'b0;
+      head_beat     <= '0;
+      dropping_jobs <= '0;
     end else begin
       if (head_release && !head_end) head_beat <= head_last ? '0 : head_beat + 1'b1;
-      if (head_drop) drop_active <= 1'b1;
-      else if (head_release && head_end && head_abort) drop_active <= 1'b0;
+      if (head_drop) dropping_jobs[head_tag] <= 1'b1;
+      else if (head_release && head_end) dropping_jobs[head_tag] <= 1'b0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_drop) drop_tag <= head_tag;
   end
 
   // BEAT STORE
@@ -247,6 +244,7 @@ module rpa_kv_reader_rob
       .we   (write_valid),
       .waddr({write_slot, write_beat}),
       .wdata(r_data_q),
+      .wmask('1),
       .re   (head_release && !head_end),
       .raddr({head, head_beat}),
       .rdata(release_data)

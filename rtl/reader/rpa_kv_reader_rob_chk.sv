@@ -61,8 +61,7 @@ module rpa_kv_reader_rob_chk
   logic [SeqWidth-1:0] alloc_seq;
   logic [SeqWidth-1:0] free_seq;
   int unsigned released;  // beats of the head slot released so far
-  logic model_drop_active;
-  tag_t model_drop_tag;
+  logic [QueueDepth-1:0] model_dropping_jobs;
   logic [QueueDepth-1:0] model_failed_jobs;
   int unsigned id_queue[Ids][Rounds];
   int unsigned id_queue_head[Ids];
@@ -84,7 +83,7 @@ module rpa_kv_reader_rob_chk
   assign alloc_id = tail[IdBits-1:0];
   assign head_release = head_valid && head_ready;
   assign free = (head_release && (head_end || (released + 1 == shadow_beats[head]))) || head_drop;
-  assign model_drop_match = model_drop_active && (model_drop_tag == shadow_tag[head]);
+  assign model_drop_match = model_dropping_jobs[shadow_tag[head]];
   assign head_should_drop = shadow_failed[head] || model_drop_match;
   assign write_expected_slot = (id_queue_count[write_id] != 0)
       && (write_slot == SlotWidth'(id_queue[write_id][id_queue_head[write_id]]));
@@ -94,7 +93,7 @@ module rpa_kv_reader_rob_chk
       alloc_seq         <= '0;
       free_seq          <= '0;
       released          <= 0;
-      model_drop_active <= 1'b0;
+      model_dropping_jobs <= '0;
       model_failed_jobs <= '0;
       release_pending   <= 1'b0;
       for (int id = 0; id < Ids; id++) begin
@@ -134,10 +133,9 @@ module rpa_kv_reader_rob_chk
         released <= released + 1;
       end
       if (head_drop) begin
-        model_drop_active <= 1'b1;
-        model_drop_tag    <= shadow_tag[head];
-      end else if (head_release && head_end && model_drop_match) begin
-        model_drop_active <= 1'b0;
+        model_dropping_jobs[shadow_tag[head]] <= 1'b1;
+      end else if (head_release && head_end) begin
+        model_dropping_jobs[shadow_tag[head]] <= 1'b0;
       end
       if (fail) model_failed_jobs[fail_tag] <= 1'b1;
       if (head_release && head_end) model_failed_jobs[shadow_tag[head]] <= 1'b0;

@@ -1,8 +1,11 @@
-// Staging ring of K or V pages with its page item queue.
+// Staging ring of K or V pages in sixteen register-file macros, with its page item queue.
 module rpa_kv_reader_stage
   import rpa_pkg::*;
   import rpa_kv_reader_pkg::*;
-(
+#(
+    parameter stage_layout_e Layout = STAGE_LINEAR,
+    parameter int unsigned ItemDepth = PageQueueDepth
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,54 +33,66 @@ module rpa_kv_reader_stage
 );
 
   localparam int unsigned OccupancyWidth = $clog2(StageSlotsMax + 1);
-  localparam int unsigned ReservedWidth = $clog2(PageQueueDepth + 1);
+  localparam int unsigned ReservedWidth = $clog2(ItemDepth + 1);
   localparam int unsigned ItemWidth = $bits(page_item_t);
+  localparam int unsigned TokenBeatWidth = 3;  // beat inside a token row, up to 8 beats
+
+  typedef logic [StageWordWidth-1:0] word_t;
 
   // RING STATE
-  fmt_e                            ring_fmt;
-  logic                            ring_dim128;
-  logic       [OccupancyWidth-1:0] occupancy;  // open fill and page items not yet retired
-  logic       [ ReservedWidth-1:0] reserved;  // item queue entries promised
-  logic                            fill_open;
-  logic       [StageSlotWidth-1:0] alloc_ptr;
+  fmt_e                      ring_fmt;
+  logic                      ring_dim128;
+  logic [OccupancyWidth-1:0] occupancy;  // open fill and page items not yet retired
+  logic [ ReservedWidth-1:0] reserved;  // item queue entries promised
+  logic                      fill_open;
+  logic [StageSlotWidth-1:0] alloc_ptr;
 
-  // HEAD GEOMETRY
-  logic       [               3:0] head_slots;
-  logic       [StageSlotWidth-1:0] slot_mask;
-  logic       [StageSlotWidth-1:0] fill_slot;
-  logic       [               2:0] slot_shift;
-  logic       [StageAddrWidth-1:0] head_addr;
-  logic                            same_geometry;
-  logic                            cancel_fill;
-
-  // WRITE AND PUSH STAGE
-  logic                            write_q;
-  logic       [StageAddrWidth-1:0] write_addr_q;
-  logic                            push_q;
-  page_item_t                      push_item_q;
-  page_item_t                      out_item;
-  logic                            pop;
-  logic                            pop_data;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            queue_ready;  // room is reserved at the head
-  logic       [ ReservedWidth-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // SLOT ADDRESS
-  assign head_slots = stage_slots(head_fmt, head_dim128);
-  assign slot_mask = StageSlotWidth'(head_slots - 1'b1);
-  assign fill_slot = alloc_ptr & slot_mask;
-  assign slot_shift = 3'(row_beats_log2(head_fmt, head_dim128)) + 3'(RowWidth);
-  assign head_addr = (StageAddrWidth'(fill_slot) << slot_shift) | StageAddrWidth'(offset);
+  // HEAD CYCLE
+  logic [               3:0] head_slots;
+  logic [StageSlotWidth-1:0] slot_mask;
+  logic [StageSlotWidth-1:0] fill_slot;
+  logic                      same_geometry;
+  logic                      ring_room;
+  logic                      cancel_fill;
 
   // ADMISSION
   // A page of another geometry waits until every slot of the ring is retired.
+  assign head_slots = stage_slots(head_fmt, head_dim128);
+  assign slot_mask = StageSlotWidth'(head_slots - 1'b1);
+  assign fill_slot = alloc_ptr & slot_mask;
   assign same_geometry = (ring_fmt == head_fmt) && (ring_dim128 == head_dim128);
-  assign open_ready = ((occupancy == '0) || same_geometry)
-      && (occupancy < OccupancyWidth'(head_slots))
-      && (reserved < ReservedWidth'(PageQueueDepth));
-  assign marker_ready = (reserved < ReservedWidth'(PageQueueDepth));
+  assign ring_room = (occupancy < OccupancyWidth'(stage_slots(ring_fmt, ring_dim128)));
+  assign open_ready = ((occupancy == '0) || (same_geometry && ring_room))
+      && (reserved < ReservedWidth'(ItemDepth));
+  assign marker_ready = (reserved < ReservedWidth'(ItemDepth));
+
+  // WRITE STAGE
+  logic                                                write_q;
+  logic       [ StageSlotWidth-1:0]                    write_slot_q;
+  logic       [  PageBeatWidth-1:0]                    write_offset_q;
+  logic       [                1:0]                    beats_log2;
+  logic       [  StageRowWidth-1:0]                    slot_base;
+  logic       [  StageRowWidth-1:0]                    beat_row;
+  logic       [StageMacroWidth-1:0]                    first_macro;
+  word_t      [     BeatChunks-1:0]                    beat_chunks;
+  word_t      [     BeatChunks-1:0]                    beat_rotated;
+
+  // MACRO PORTS
+  logic       [    StageMacros-1:0]                    macro_write;
+  logic       [    StageMacros-1:0][StageRowWidth-1:0] macro_row;
+  word_t      [    StageMacros-1:0]                    macro_data;
+
+  // ITEM QUEUE
+  logic                                                push_q;
+  page_item_t                                          push_item_q;
+  page_item_t                                          out_item;
+  logic                                                pop;
+  logic                                                pop_data;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                queue_ready;  // room is reserved at the head
+  logic       [  ReservedWidth-1:0]                    queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // RING BOOKKEEPING
   assign cancel_fill = cancel && fill_open;
@@ -107,7 +122,9 @@ module rpa_kv_reader_stage
     end
   end
 
-  // WRITE AND PUSH STAGE
+  // WRITE STAGE
+  // The release data follows one cycle behind the head, so the beat is placed in that cycle. The
+  // ring geometry is used there because it is set at the page's first beat and holds to its last.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_q <= 1'b0;
@@ -119,7 +136,69 @@ module rpa_kv_reader_stage
   end
 
   always_ff @(posedge clk) begin
-    write_addr_q <= head_addr;
+    write_slot_q   <= fill_slot;
+    write_offset_q <= offset;
+  end
+
+  assign beats_log2 = row_beats_log2(ring_fmt, ring_dim128);
+  assign slot_base  = StageRowWidth'(write_slot_q) << (3'(beats_log2) + 3'(ChunkWidth));
+
+  // BEAT PLACEMENT
+  // Chunk j of the beat goes to macro first_macro + j. K rows are linear in the page bytes, and
+  // V chunk c of token t sits in macro t + c at the slot's row c.
+  if (Layout == STAGE_SKEWED) begin : g_skewed
+    logic [      RowWidth-1:0] token;
+    logic [TokenBeatWidth-1:0] token_beat;
+
+    assign token       = RowWidth'(write_offset_q >> beats_log2);
+    assign token_beat  = TokenBeatWidth'(write_offset_q) & ~(TokenBeatWidth'('1) << beats_log2);
+    assign beat_row    = slot_base | StageRowWidth'({token_beat, ChunkWidth'(0)});
+    assign first_macro = StageMacroWidth'(token) + StageMacroWidth'({token_beat, ChunkWidth'(0)});
+  end else begin : g_linear
+    assign beat_row    = slot_base | StageRowWidth'(write_offset_q >> ChunkWidth);
+    assign first_macro = StageMacroWidth'({write_offset_q[ChunkWidth-1:0], ChunkWidth'(0)});
+  end
+
+  assign beat_chunks = release_data;
+
+  always_comb begin
+    for (int chunk = 0; chunk < BeatChunks; chunk++) begin
+      beat_rotated[chunk] = beat_chunks[ChunkWidth'(chunk)-first_macro[ChunkWidth-1:0]];
+    end
+  end
+
+  // STAGING MACROS
+  for (genvar macro = 0; macro < StageMacros; macro++) begin : g_macros
+    logic [StageMacroWidth-1:0] chunk_index;
+
+    assign chunk_index = StageMacroWidth'(macro) - first_macro;
+    assign macro_write[macro] = write_q && (chunk_index < StageMacroWidth'(BeatChunks));
+    assign macro_data[macro] = beat_rotated[macro%BeatChunks];
+
+    if (Layout == STAGE_SKEWED) begin : g_skewed_row
+      assign macro_row[macro] = beat_row | StageRowWidth'(chunk_index[ChunkWidth-1:0]);
+    end else begin : g_linear_row
+      assign macro_row[macro] = beat_row;
+    end
+
+    rpa_ram_1r1w #(
+        .Depth     (StageRows),
+        .Width     (StageWordWidth),
+        .MacroDepth(StageRows)
+    ) u_macro (
+        .clk  (clk),
+        .we   (macro_write[macro]),
+        .waddr(macro_row[macro]),
+        .wdata(macro_data[macro]),
+        .wmask('1),
+        .re   (stage.ren),
+        .raddr(stage.addr),
+        .rdata(stage.rdata[macro*StageWordWidth+:StageWordWidth])
+    );
+  end
+
+  // PAGE ITEM QUEUE
+  always_ff @(posedge clk) begin
     if (close) begin
       push_item_q.mark  <= MARK_DATA;
       push_item_q.slot  <= fill_slot;
@@ -134,23 +213,8 @@ module rpa_kv_reader_stage
     push_item_q.tag <= head_tag;
   end
 
-  // STAGING RAM
-  rpa_ram_1r1w #(
-      .Depth(StageBeats),
-      .Width(DataWidth)
-  ) u_ring (
-      .clk  (clk),
-      .we   (write_q),
-      .waddr(write_addr_q),
-      .wdata(release_data),
-      .re   (stage.ren),
-      .raddr(stage.addr),
-      .rdata(stage.rdata)
-  );
-
-  // PAGE ITEM QUEUE
   rpa_fifo #(
-      .Depth(PageQueueDepth),
+      .Depth(ItemDepth),
       .Width(ItemWidth)
   ) u_items (
       .clk      (clk),

@@ -90,8 +90,7 @@ module rpa_kv_reader_rob_formal
   logic [  SeqWidth-1:0] alloc_seq;
   logic [  SeqWidth-1:0] head_seq;
   logic [ SentWidth-1:0] released;
-  logic                  drop_active;
-  tag_t                  drop_tag;
+  logic [QueueDepth-1:0] dropping_jobs;
   logic [QueueDepth-1:0] notified;
 
   logic                  slot_valid     [Slots];
@@ -148,7 +147,7 @@ module rpa_kv_reader_rob_formal
   logic                 aborted;
 
   assign head_complete = (slot_arrived[model_head] == SentWidth'(slot_len[model_head]) + 1'b1);
-  assign head_drop_match = drop_active && (drop_tag == slot_tag[model_head]);
+  assign head_drop_match = dropping_jobs[slot_tag[model_head]];
   assign head_should_drop = slot_failed[model_head] || head_drop_match;
   assign head_release = head_valid && head_ready;
   assign model_free = (head_release && (head_end || head_last)) || head_drop;
@@ -164,8 +163,7 @@ module rpa_kv_reader_rob_formal
       alloc_seq     <= '0;
       head_seq      <= '0;
       released      <= '0;
-      drop_active   <= 1'b0;
-      drop_tag      <= '0;
+      dropping_jobs <= '0;
       notified      <= '0;
       beat_q        <= 1'b0;
       release_q     <= 1'b0;
@@ -215,11 +213,10 @@ module rpa_kv_reader_rob_formal
       release_expected <= {slot_seq[model_head], BeatWidth'(released)};
       if (head_release && !head_end) released <= released + 1'b1;
       if (head_drop) begin
-        drop_active <= 1'b1;
-        drop_tag    <= slot_tag[model_head];
-      end else if (head_release && head_end && head_drop_match) begin
-        drop_active <= 1'b0;
-        aborted     <= 1'b1;
+        dropping_jobs[slot_tag[model_head]] <= 1'b1;
+      end else if (head_release && head_end) begin
+        dropping_jobs[slot_tag[model_head]] <= 1'b0;
+        if (head_drop_match) aborted <= 1'b1;
       end
       if (model_free) begin
         slot_valid[model_head] <= 1'b0;

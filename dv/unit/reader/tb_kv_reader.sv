@@ -28,6 +28,7 @@ module tb_kv_reader;
     int first;
     int last;
     int beats_per_row;
+    int geometry;  // format and head dimension of a page
   endclass
 
   class Job;
@@ -148,6 +149,7 @@ module tb_kv_reader;
   int arready_percent = 80;
   int ready_percent[Streams];
   int page_delay_max = 6;
+  int read_gap_percent = 10;
   int cmd_gap_percent = 20;
   int error_job_percent = 20;
   int error_burst_percent = 20;
@@ -158,6 +160,8 @@ module tb_kv_reader;
   longint slot_seq = 0;
 
   // Statistics
+  int size_changes[Streams];
+  int geometry_seen[Streams];
   longint beats_total = 0;
   longint bursts_total = 0;
   longint bursts_done = 0;
@@ -257,6 +261,7 @@ module tb_kv_reader;
           item.first = int'(command.first);
           item.last = int'(command.last);
           item.beats_per_row = beats_per_row;
+          item.geometry = 2 * int'(command.fmt) + int'(command.dim128);
           job.items[stream].push_back(item);
         end
       end
@@ -625,22 +630,103 @@ module tb_kv_reader;
     end
   endtask
 
-  task automatic consume_pages(int stream, virtual rpa_page_if pages, virtual rpa_stage_if stage);
+  // 64-bit word of a page at a byte offset that is a multiple of 8.
+  function automatic logic [63:0] page_word(longint unsigned page_addr, int byte_offset);
+    int beat_start = byte_offset - byte_offset % 32;
+    data_t beat = beat_data(page_addr + longint'(beat_start));
+    return beat[8*(byte_offset%32)+:64];
+  endfunction
+
+  // Staging reads of one page: every staged byte, placed by the layout of its ring. K byte o is
+  // in row o / 128, macro (o / 8) mod 16; V chunk c of token t in row c, macro (t + c) mod 16.
+  typedef struct {
+    int row;
+    logic [StageMacros-1:0] mask;
+    logic [StageReadWidth-1:0] data;
+  } stage_read_t;
+
+  function automatic void plan_stage_reads(Item item, int slot, bit skewed,
+                                           ref stage_read_t reads[$]);
+    int row_bytes = 32 * item.beats_per_row;
+    int slot_rows = StageRows / (256 / (16 * item.beats_per_row));
+    int burst_rows = 8 / item.beats_per_row;
+    int first_byte = 256 * (item.first / burst_rows);
+    int end_byte = 256 * (item.last / burst_rows + 1);
+    int row;
+    int macro;
+    int token;
+    int chunk;
+    logic [StageMacros-1:0] masks[StageRows];
+    logic [StageReadWidth-1:0] words[StageRows];
+    for (int r = 0; r < StageRows; r++) begin
+      masks[r] = '0;
+      words[r] = '0;
+    end
+    for (int o = first_byte; o < end_byte; o += 8) begin
+      if (skewed) begin
+        token = o / row_bytes;
+        chunk = (o % row_bytes) / 8;
+        row   = slot * slot_rows + chunk;
+        macro = (token + chunk) % StageMacros;
+      end else begin
+        row   = slot * slot_rows + o / 128;
+        macro = (o / 8) % StageMacros;
+      end
+      if (row / slot_rows != slot || masks[row][macro])
+        report_error($sformatf("testbench places byte %0d at row %0d of slot %0d", o, row, slot));
+      masks[row][macro] = 1'b1;
+      words[row][64*macro+:64] = page_word(item.addr, o);
+    end
+    // Rows of the slot that hold no staged byte are read too, as a consumer may.
+    reads.delete();
+    for (int r = slot * slot_rows; r < (slot + 1) * slot_rows; r++) begin
+      stage_read_t read;
+      read.row  = r;
+      read.mask = masks[r];
+      read.data = words[r];
+      reads.push_back(read);
+    end
+    reads.shuffle();
+  endfunction
+
+  function automatic void check_stage_read(int stream, Item item, stage_read_t read,
+                                           logic [StageReadWidth-1:0] read_data);
+    for (int macro = 0; macro < StageMacros; macro++) begin
+      if (read.mask[macro] && read_data[64*macro+:64] !== read.data[64*macro+:64]) begin
+        report_error($sformatf(
+                     "stream %0d page %h row %0d macro %0d: %h, expected %h",
+                     stream,
+                     item.addr,
+                     read.row,
+                     macro,
+                     read_data[64*macro+:64],
+                     read.data[64*macro+:64]
+                     ));
+      end
+    end
+  endfunction
+
+  // A consumer retires the item after its last read, in the same cycle, or in the cycle before.
+  task automatic consume_pages(int stream, virtual rpa_page_if pages, virtual rpa_stage_if stage,
+                               bit skewed);
     Item item;
     Job job;
-    int beats_per_row;
     int ring_slots;
-    int page_beat;
-    data_t expected[$];
+    int retire;
+    bit retired;
+    bit pending;
+    stage_read_t reads[$];
+    stage_read_t read;
+    stage_read_t last_read;
     forever begin
       @(posedge clk);
       if (!(rst_n && pages.valid)) continue;
       repeat ($urandom_range(0, page_delay_max)) @(posedge clk);
+      retired = 1'b0;
       if (pages.mark == MARK_DATA) begin
         item = next_item(stream, pages.tag);
         if (item != null) begin
-          beats_per_row = item.beats_per_row;
-          ring_slots = 256 / (16 * beats_per_row);
+          ring_slots = 256 / (16 * item.beats_per_row);
           if (int'(pages.first) != item.first || int'(pages.last) != item.last) begin
             report_error($sformatf(
                          "stream %0d page rows %0d..%0d, expected %0d..%0d",
@@ -654,37 +740,50 @@ module tb_kv_reader;
           if (int'(pages.slot) >= ring_slots) begin
             report_error($sformatf("stream %0d slot %0d of %0d", stream, pages.slot, ring_slots));
           end
-          // Read every attended row of the slot and compare it with memory.
-          expected.delete();
-          for (int r = item.first; r <= item.last; r++) begin
-            for (int b = 0; b < beats_per_row; b++) begin
-              @(negedge clk);
-              if (expected.size() != 0 && stage.rdata !== expected.pop_front()) begin
-                report_error($sformatf(
-                             "stream %0d page %h data before row %0d", stream, item.addr, r));
-              end
-              page_beat  = r * beats_per_row + b;
-              stage.ren  = 1'b1;
-              stage.addr = StageAddrWidth'(int'(pages.slot) * 16 * beats_per_row + page_beat);
-              expected.push_back(beat_data(item.addr + 64'd32 * longint'(page_beat)));
+          if (geometry_seen[stream] >= 0 && geometry_seen[stream] != item.geometry)
+            size_changes[stream]++;
+          geometry_seen[stream] = item.geometry;
+          plan_stage_reads(item, int'(pages.slot), skewed, reads);
+          retire  = $urandom_range(0, 2);
+          pending = 1'b0;
+          while (reads.size() != 0) begin
+            @(negedge clk);
+            pages.ready = 1'b0;
+            if (pending) check_stage_read(stream, item, last_read, stage.rdata);
+            pending = 1'b0;
+            if (!retired && $urandom_range(0, 99) < read_gap_percent) begin
+              stage.ren  = 1'b0;
+              stage.addr = StageRowWidth'($urandom());
+              continue;
+            end
+            read = reads.pop_front();
+            stage.ren = 1'b1;
+            stage.addr = StageRowWidth'(read.row);
+            last_read = read;
+            pending = 1'b1;
+            if ((retire == 1 && reads.size() == 0) || (retire == 2 && reads.size() == 1)) begin
+              pages.ready = 1'b1;
+              retired = 1'b1;
             end
           end
           @(negedge clk);
-          if (stage.rdata !== expected.pop_front()) begin
-            report_error($sformatf("stream %0d page %h last beat", stream, item.addr));
-          end
-          stage.ren = 1'b0;
+          pages.ready = 1'b0;
+          if (pending) check_stage_read(stream, item, last_read, stage.rdata);
+          stage.ren  = 1'b0;
+          stage.addr = StageRowWidth'($urandom());
           pages_checked++;
         end
-        repeat ($urandom_range(0, page_delay_max)) @(posedge clk);
+        if (!retired) repeat ($urandom_range(0, page_delay_max)) @(posedge clk);
         job = stream_current(stream);
         if (job != null) job.consumed[stream]++;
       end else begin
         take_marker(stream, pages.mark, pages.tag);
       end
-      @(negedge clk);
-      pages.ready = 1'b1;
-      @(posedge clk);
+      if (!retired) begin
+        @(negedge clk);
+        pages.ready = 1'b1;
+        @(posedge clk);
+      end
       @(negedge clk);
       pages.ready = 1'b0;
     end
@@ -704,6 +803,22 @@ module tb_kv_reader;
       commands.delete();
       plan_commands(job, shape < 1 ? 0 : shape < 2 ? 1 : shape < 4 ? 2 : shape < 5 ? 3 : 4,
                     commands);
+      jobs.push_back(job);
+      run_job(job, commands);
+    end
+  endtask
+
+  // Jobs that walk through the four page geometries while the page consumers lag behind.
+  task automatic size_change_jobs(int count);
+    Job job;
+    rd_cmd_t commands[$];
+    for (int n = 0; n < count; n++) begin
+      job = new(jobs.size());
+      job.fmt = (n % 2 == 0) ? FMT_FP8 : FMT_BF16;
+      job.dim128 = ((n / 2) % 2 == 1);
+      job.error_planned = 1'b0;
+      commands.delete();
+      plan_commands(job, 4, commands);
       jobs.push_back(job);
       run_job(job, commands);
     end
@@ -747,9 +862,12 @@ module tb_kv_reader;
     void'($urandom(seed));
     for (int s = 0; s < Streams; s++) begin
       ready_percent[s] = $urandom_range(30, 95);
+      geometry_seen[s] = -1;
+      size_changes[s] = 0;
       stream_job[s] = 0;
     end
     page_delay_max = $urandom_range(2, 40);
+    read_gap_percent = $urandom_range(0, 30);
     read_cmd.valid = 1'b0;
     read_cmd.cmd = '0;
     key_stage.ren = 1'b0;
@@ -766,8 +884,8 @@ module tb_kv_reader;
       consume_beats(TableStream, table_out);
       consume_beats(QueryStream, query_out);
       consume_beats(PartialStream, partial_out);
-      consume_pages(KeyStream, key_pages, key_stage);
-      consume_pages(ValueStream, value_pages, value_stage);
+      consume_pages(KeyStream, key_pages, key_stage, 1'b0);
+      consume_pages(ValueStream, value_pages, value_stage, 1'b1);
     join_none
 
     // Random jobs with errors, reordering and backpressure
@@ -777,11 +895,24 @@ module tb_kv_reader;
         "random phase: %0d jobs, %0d bursts, %0d beats, %0d pages, %0d aborts, max outstanding %0d",
         jobs.size(), bursts_total, beats_total, pages_checked, aborts_seen, outstanding_max);
 
+    // Geometry changes behind slow page consumers
+    page_delay_max = 60;
+    error_job_percent = 0;
+    size_changes[KeyStream] = 0;
+    size_changes[ValueStream] = 0;
+    size_change_jobs(12);
+    wait_jobs_done();
+    $display("geometry phase: %0d K and %0d V geometry changes", size_changes[KeyStream],
+             size_changes[ValueStream]);
+    if (size_changes[KeyStream] < 11 || size_changes[ValueStream] < 11)
+      report_error("too few page geometry changes");
+
     // Long FP8 d=128 page stream, free consumers, 200-cycle memory
     latency_spread = 0;
     gap_percent = 0;
     arready_percent = 100;
     page_delay_max = 0;
+    read_gap_percent = 0;
     cmd_gap_percent = 0;
     error_job_percent = 0;
     for (int s = 0; s < Streams; s++) ready_percent[s] = 100;
