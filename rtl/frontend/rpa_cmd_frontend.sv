@@ -168,26 +168,30 @@ module rpa_cmd_frontend
   // The array enables are gated with rst_n because state is random during the
   // first reset cycle.
   rpa_ram_1r1w #(
-      .Depth(QueueDepth),
-      .Width(ReadFieldsWidth)
+      .Depth     (QueueDepth),
+      .Width     (ReadFieldsWidth),
+      .MacroDepth(64)
   ) u_read_store (
       .clk  (clk),
       .we   (doorbell && rst_n),
       .waddr(tail),
       .wdata(staged_read),
+      .wmask('1),
       .re   (read_fetch && rst_n),
       .raddr(read_ptr),
       .rdata(read_fields)
   );
 
   rpa_ram_1r1w #(
-      .Depth(QueueDepth),
-      .Width(ComputeFieldsWidth)
+      .Depth     (QueueDepth),
+      .Width     (ComputeFieldsWidth),
+      .MacroDepth(64)
   ) u_compute_store (
       .clk  (clk),
       .we   (doorbell && rst_n),
       .waddr(tail),
       .wdata(staged_compute),
+      .wmask('1),
       .re   (compute_fetch && rst_n),
       .raddr(compute_ptr),
       .rdata(compute_fields)
@@ -245,16 +249,18 @@ module rpa_cmd_frontend
   end
 
   // COMPUTE-SIDE DISPATCH
-  logic [CountWidth-1:0] compute_backlog;  // doorbelled, not yet done
-  logic                  compute_active;
-  logic                  compute_waiting;
-  logic                  compute_skip;
-  logic                  compute_done;
-  logic                  compute_finish;
-  err_e                  finish_error;
-  logic                  finish_nan;
+  logic            [CountWidth-1:0] compute_backlog;  // doorbelled, not yet done
+  logic                             compute_loading;  // store read of compute_ptr in flight
+  logic                             compute_active;
+  compute_fields_t                  compute_held;
+  logic                             compute_waiting;
+  logic                             compute_skip;
+  logic                             compute_done;
+  logic                             compute_finish;
+  err_e                             finish_error;
+  logic                             finish_nan;
 
-  assign compute_waiting = (compute_backlog != '0) && !compute_active;
+  assign compute_waiting = (compute_backlog != '0) && !compute_active && !compute_loading;
   assign compute_skip    = compute_waiting && entry_bad[compute_ptr];
   assign compute_fetch   = compute_waiting && !entry_bad[compute_ptr];
   assign compute_done    = compute_active && compute_job.done;
@@ -266,13 +272,22 @@ module rpa_cmd_frontend
     if (!rst_n) begin
       compute_ptr     <= '0;
       compute_backlog <= '0;
+      compute_loading <= 1'b0;
       compute_active  <= 1'b0;
     end else begin
-      if (compute_fetch) compute_active <= 1'b1;
+      compute_loading <= compute_fetch;
+      if (compute_loading) compute_active <= 1'b1;
       else if (compute_done) compute_active <= 1'b0;
       if (compute_finish) compute_ptr <= compute_ptr + 1'b1;
       compute_backlog <= compute_backlog + CountWidth'(doorbell) - CountWidth'(compute_finish);
     end
+  end
+
+  // The fields fan out to every compute unit, both staging read ports
+  // included, so they leave the macro through a register and stay in it
+  // while the job is active.
+  always_ff @(posedge clk) begin
+    if (compute_loading) compute_held <= compute_fields;
   end
 
   assign complete_ok = compute_finish && entry_irq_en[compute_ptr] && (finish_error == ERR_NONE);
@@ -283,14 +298,14 @@ module rpa_cmd_frontend
 
   always_comb begin
     compute_job.desc            = '0;
-    compute_job.desc.op         = compute_fields.op;
-    compute_job.desc.fmt        = compute_fields.fmt;
-    compute_job.desc.dim128     = compute_fields.dim128;
-    compute_job.desc.heads      = compute_fields.heads;
-    compute_job.desc.k_scale    = compute_fields.k_scale;
-    compute_job.desc.v_scale    = compute_fields.v_scale;
-    compute_job.desc.out_addr   = compute_fields.out_addr;
-    compute_job.desc.part_count = compute_fields.part_count;
+    compute_job.desc.op         = compute_held.op;
+    compute_job.desc.fmt        = compute_held.fmt;
+    compute_job.desc.dim128     = compute_held.dim128;
+    compute_job.desc.heads      = compute_held.heads;
+    compute_job.desc.k_scale    = compute_held.k_scale;
+    compute_job.desc.v_scale    = compute_held.v_scale;
+    compute_job.desc.out_addr   = compute_held.out_addr;
+    compute_job.desc.part_count = compute_held.part_count;
   end
 
   // RING POINTERS
@@ -333,7 +348,7 @@ module rpa_cmd_frontend
           entry_error[entry] <= ERR_NONE;
           entry_nan[entry]   <= 1'b0;
         end
-        if (compute_fetch && (compute_ptr == TagWidth'(entry))) begin
+        if (compute_loading && (compute_ptr == TagWidth'(entry))) begin
           entry_state[entry] <= JOB_RUNNING;
         end
         if (compute_finish && (compute_ptr == TagWidth'(entry))) begin

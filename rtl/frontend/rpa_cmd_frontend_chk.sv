@@ -35,6 +35,7 @@ module rpa_cmd_frontend_chk
     input desc_t read_desc,
 
     // COMPUTE JOB
+    input logic  loading,
     input logic  active,
     input tag_t  compute_tag,
     input desc_t compute_desc,
@@ -104,6 +105,16 @@ module rpa_cmd_frontend_chk
       {compute_tag, compute_desc}
   ));
 
+  // The fields are loaded from the store into a register once per job.
+  active_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) loading |=> active);
+
+  load_only_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) loading |-> !active);
+
+  compute_desc_changes_only_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(compute_desc) |-> $past(loading));
+
   active_drops_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) active && done |=> !active);
 
@@ -148,6 +159,7 @@ bind rpa_cmd_frontend rpa_cmd_frontend_chk u_cmd_frontend_chk (
     .read_ready      (read_job.ready),
     .read_tag        (read_job.tag),
     .read_desc       (read_job.desc),
+    .loading         (compute_loading),
     .active          (compute_job.active),
     .compute_tag     (compute_job.tag),
     .compute_desc    (compute_job.desc),

@@ -28,7 +28,7 @@ module rpa_page_walker_pipe
     output logic    out_valid,
     output logic    out_live,
     output rd_cmd_t out_cmd,
-    output logic    busy
+    output logic    page_busy  // a page command still reads the job constants
 );
 
   localparam int unsigned HalfWidth = 16;
@@ -122,6 +122,9 @@ module rpa_page_walker_pipe
 
   assign out_valid = add_flags.valid;
   assign out_live = add_flags.live && !killed(add_cmd.kind, add_cmd.tag);
-  assign busy = select_flags.valid || multiply_flags.valid || sum_flags.valid || add_flags.valid;
+  assign page_busy = (select_flags.valid && (select_cmd.kind == RD_PAGE))
+      || (multiply_flags.valid && (multiply_cmd.kind == RD_PAGE))
+      || (sum_flags.valid && (sum_cmd.kind == RD_PAGE))
+      || (add_flags.valid && (add_cmd.kind == RD_PAGE));
 
 endmodule

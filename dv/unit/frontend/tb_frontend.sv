@@ -473,6 +473,10 @@ module tb_frontend;
   int     done_wait;
   bit     active_seen;
   longint hold_since;
+  tag_t   active_tag;
+  desc_t  active_desc;
+  int     active_cycles;  // cycles of the longest compute job checked for stable fields
+  int     reset_cycles;
 
   task automatic complete(input int index, input err_e err, input bit nan,
                           inout logic [1:0] irq_set);
@@ -495,12 +499,17 @@ module tb_frontend;
       done_wait   = 0;
       if (pready !== 1'b0) fail_check("pready high during reset");
       if (irq !== 1'b0) fail_check("irq high during reset");
+      // Both links are reset state from the second reset cycle on.
+      if (reset_cycles > 0 && (read_job.valid !== 1'b0 || compute_job.active !== 1'b0))
+        fail_check("job link offered during reset");
+      reset_cycles++;
     end else begin
       logic [1:0] irq_set;
       logic [1:0] irq_clear;
       bit         clear_counters;
       bit         retire_ok;
       int         oldest;
+      reset_cycles   = 0;
       irq_set        = '0;
       irq_clear      = '0;
       clear_counters = 1'b0;
@@ -533,8 +542,21 @@ module tb_frontend;
 
       // Compute side: a new job must be the oldest that is not done.
       oldest = oldest_not_done();
+      if (compute_job.active && active_seen) begin
+        // The registered fields hold while the store is written and read.
+        if (compute_job.tag !== active_tag || compute_job.desc !== active_desc)
+          fail_check($sformatf("compute job %0d changed its fields while active", active_tag));
+        if (compute_job.done) begin
+          longint held;
+          held = cycle - hold_since;
+          if (held > active_cycles) active_cycles = int'(held);
+        end
+      end
       if (compute_job.active && !active_seen) begin
         active_seen = 1'b1;
+        active_tag  = compute_job.tag;
+        active_desc = compute_job.desc;
+        hold_since  = cycle;
         done_wait   = $urandom_range(0, done_delay_max);
         if (oldest < 0 || entries[oldest].bad || compute_job.tag != tag_t'(oldest)) begin
           fail_check($sformatf(
@@ -1081,6 +1103,43 @@ module tb_frontend;
     wait_until_idle();
     while (count != 0) write_reg(AddrRetire, 32'h0);
     $display("merge hold: done");
+
+    // Descriptor-error and merge jobs between attention jobs, with the read
+    // side taking every offer at once and the compute side held on its first
+    // job while the store is written behind it.
+    read_ready_percent = 100;
+    hold_done          = 1'b1;
+    active_cycles      = 0;
+    begin
+      int first;
+      first = tail;
+      for (int index = 0; index < 12; index++) begin
+        unique case (index % 6)
+          1, 4: write_reg(AddrStaging + 4 * WordCfg, 32'h3);  // reserved op
+          2: stage_valid(2'd2);
+          default: stage_valid(2'($urandom_range(0, 1)));
+        endcase
+        doorbell();
+        if (index == 2) idle(20);
+      end
+      idle(100);
+      if (!compute_job.active || compute_job.tag != tag_t'(first))
+        fail_check("first job of the mix is not held on the compute side");
+      hold_done = 1'b0;
+      wait_until_idle();
+      if (active_cycles < 100) fail_check("compute fields were not checked over a long hold");
+      for (int index = 0; index < 12; index++) begin
+        int tag;
+        tag = (first + index) % QueueDepth;
+        expect_status(tag, {23'd0, entries[tag].nan, 2'd0, 2'(entries[tag].err), 2'd0, 2'(JOB_DONE)
+                      }, $sformatf("mixed job %0d", index));
+        if ((index % 6 == 1 || index % 6 == 4) != (entries[tag].err == ERR_DESC))
+          fail_check($sformatf("mixed job %0d: descriptor error status", index));
+      end
+    end
+    while (count != 0) write_reg(AddrRetire, 32'h0);
+    read_ready_percent = 60;
+    $display("descriptor errors and merges between jobs: done");
 
     // Interrupts: set, enable, clear, and a set meeting a clear.
     write_reg(AddrIrqStatus, 32'h3);
