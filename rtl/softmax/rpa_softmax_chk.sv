@@ -1,8 +1,8 @@
-// Protocol and ownership rules of the online softmax.
+// Tile, head state and ownership rules of the online softmax.
 module rpa_softmax_chk
   import rpa_pkg::*;
+  import rpa_softmax_pkg::*;
 #(
-    localparam int unsigned HeadCountWidth = HeadWidth + 1,
     localparam int unsigned PageCountWidth = 32
 ) (
     input logic clk,
@@ -13,34 +13,25 @@ module rpa_softmax_chk
     input tag_t                      job_tag,
     input logic [HeadCountWidth-1:0] heads,
 
-    // SCORES
+    // SCORES TAKEN
     input logic  score_valid,
     input logic  score_ready,
     input mark_e score_mark,
-    input tag_t  score_tag,
-    input head_t score_head,
-    input row_t  score_token,
-    input logic  score_pair,
     input logic  score_last,
-    input fp32_t score0,
-    input fp32_t score1,
 
     // P TILES
-    input logic                      tile_we,
-    input logic                      tile_wbuf,
-    input head_t                     tile_whead,
-    input logic                      tile_wpair,
-    input logic                      tile_zero0,
-    input logic                      tile_zero1,
-    input logic   [ProbSigWidth-1:0] tile_sig0,
-    input logic   [ProbSigWidth-1:0] tile_sig1,
-    input logic                      tile_valid,
-    input logic                      tile_ready,
-    input mark_e                     tile_mark,
-    input tag_t                      tile_tag,
-    input logic                      tile_buffer,
-    input shift_t [    NumHeads-1:0] tile_shift,
-    input logic   [    NumHeads-1:0] tile_fresh,
+    input logic   [         1:0] tile_we,
+    input logic                  tile_wbuf,
+    input head_t  [         1:0] tile_whead,
+    input row_t   [         1:0] tile_wtoken,
+    input prob_t  [         1:0] tile_wprob,
+    input logic                  tile_valid,
+    input logic                  tile_ready,
+    input mark_e                 tile_mark,
+    input tag_t                  tile_tag,
+    input logic                  tile_buffer,
+    input shift_t [NumHeads-1:0] tile_shift,
+    input logic   [NumHeads-1:0] tile_fresh,
 
     // HEAD STATE
     input logic                   state_valid,
@@ -53,18 +44,23 @@ module rpa_softmax_chk
     input logic    [NumHeads-1:0] state_poison,
 
     // INTERNAL STATE
-    input logic [1:0] tile_free,
-    input logic [1:0] tile_done,
-    input logic       start,
-    input logic       alloc_tile,
-    input logic       sum_in_valid,
-    input logic       sum_out_valid,
-    input logic       update_valid
+    input logic                                group_push,
+    input logic                                group_valid,
+    input logic                                reading,
+    input logic                                issue_last,
+    input logic [PairWidth-1:0]                read_pair,
+    input logic [          1:0]                tile_free,
+    input logic [          1:0]                tile_done,
+    input logic                                allocate,
+    input logic                                alloc_tile,
+    input logic                                sum_in_valid,
+    input logic                                sum_in_first,
+    input logic [PairWidth-1:0]                sum_in_pair,
+    input logic [    Lanes-1:0][NexpWidth-1:0] sum_base,
+    input logic                                update_in_valid,
+    input logic                                update_valid
 );
 
-  localparam int unsigned ScorePayloadWidth = $bits(
-      {score_mark, score_tag, score_head, score_token, score_pair, score_last, score0, score1}
-  );
   localparam int unsigned TilePayloadWidth = $bits(
       {tile_mark, tile_tag, tile_buffer, tile_shift, tile_fresh}
   );
@@ -72,33 +68,19 @@ module rpa_softmax_chk
       {state_mark, state_tag, state_runmax, state_sum, state_empty, state_poison}
   );
 
-  logic score_take;
   logic score_data;
   logic score_marker;
   logic tile_handoff;
   logic tile_marker;
   logic state_handoff;
 
-  assign score_take = score_valid && score_ready;
-  assign score_data = score_take && score_mark == MARK_DATA;
-  assign score_marker = score_take && score_mark != MARK_DATA;
+  assign score_data = score_valid && score_ready && score_mark == MARK_DATA;
+  assign score_marker = score_valid && score_ready && score_mark != MARK_DATA;
   assign tile_handoff = tile_valid && tile_ready && tile_mark == MARK_DATA;
   assign tile_marker = tile_valid && tile_ready && tile_mark != MARK_DATA;
   assign state_handoff = state_valid && state_ready;
 
   // HANDSHAKES
-  rpa_handshake_chk #(
-      .Width(ScorePayloadWidth)
-  ) u_score_handshake (
-      .clk(clk),
-      .rst_n(rst_n),
-      .valid(score_valid),
-      .ready(score_ready),
-      .payload({
-        score_mark, score_tag, score_head, score_token, score_pair, score_last, score0, score1
-      })
-  );
-
   rpa_handshake_chk #(
       .Width(TilePayloadWidth)
   ) u_tile_handshake (
@@ -119,17 +101,10 @@ module rpa_softmax_chk
       .payload({state_mark, state_tag, state_runmax, state_sum, state_empty, state_poison})
   );
 
-  ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(score_ready));
-
   tile_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tile_we));
 
   // JOB TAGS
-  score_taken_for_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      score_take |-> job_active && score_tag == job_tag);
-
   tile_tag_of_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_valid |-> job_active && tile_tag == job_tag);
@@ -138,15 +113,18 @@ module rpa_softmax_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       state_valid |-> job_active && state_tag == job_tag);
 
-  // SCORE SHAPE
-  score_head_in_job :
+  // TILE WRITES
+  // The two writes of a cycle are heads 2p and 2p + 1 of one token, which the
+  // tile owner places in different macros.
+  tile_write_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      score_data |-> HeadCountWidth'(score_head) + HeadCountWidth'(score_pair) < heads);
+      tile_we[1] |-> tile_we[0] && tile_whead[0][0] == 1'b0
+          && tile_whead[1] == tile_whead[0] + head_t'(1) && tile_wtoken[1] == tile_wtoken[0]);
 
-  score_pair_even :
-  assert property (@(posedge clk) disable iff (!rst_n) score_data && score_pair |-> !score_head[0]);
+  tile_write_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_we[0] |-> HeadCountWidth'(tile_whead[0]) + HeadCountWidth'(tile_we[1]) < heads);
 
-  // TILE BUFFER OWNERSHIP
   // A buffer belongs to the value accumulator from the cycle its page item is
   // raised until the item is taken.
   logic [1:0] owned;
@@ -165,36 +143,57 @@ module rpa_softmax_chk
 
   tile_write_not_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_we |-> !owned[tile_wbuf]
+      tile_we[0] |-> !owned[tile_wbuf]
           && !(tile_valid && tile_mark == MARK_DATA && tile_buffer == tile_wbuf));
 
   tile_write_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_we |-> !tile_free[tile_wbuf]);
-
-  tile_write_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tile_we |-> HeadCountWidth'(tile_whead) + HeadCountWidth'(tile_wpair) < heads
-          && !tile_whead[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) tile_we[0] |-> !tile_free[tile_wbuf]);
 
   tile_free_not_done :
   assert property (@(posedge clk) disable iff (!rst_n) (tile_free & tile_done) == '0);
 
-  start_on_free_tile :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> tile_free[alloc_tile]);
+  allocate_free_tile :
+  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> tile_free[alloc_tile]);
 
   handoff_of_done_tile :
   assert property (@(posedge clk) disable iff (!rst_n) tile_handoff |-> tile_done[tile_buffer]);
 
   // PROBABILITY FORMAT
   // T[j] is at least 2^23 and Q at least 2^24, so every live probability
-  // leaves the exponential with its top significand bit set.
-  live_prob_normalized :
+  // leaves the exponential with its top significand bit set. A zero that is
+  // not attended carries no exponent.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    live_prob_normalized :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tile_we[lane] |-> tile_wprob[lane].zero || tile_wprob[lane].sig[ProbSigWidth-1]);
+
+    unattended_is_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tile_we[lane] && !tile_wprob[lane].attended |-> tile_wprob[lane].zero
+            && tile_wprob[lane].nexp == '0 && tile_wprob[lane].sig == '0);
+
+    // The exponent of the page's largest score bounds every other one.
+    exponent_base_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sum_in_valid && !tile_wprob[lane].zero |->
+            NexpWidth'(tile_wprob[lane].nexp) >= sum_base[lane]);
+  end
+
+  // HEAD PAIR FLOW
+  group_push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) group_push |-> !group_valid);
+
+  // The page sums take the context of a head pair while the reader still
+  // issues that pair.
+  sum_context_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_we |-> (tile_zero0 || tile_sig0[ProbSigWidth-1])
-          && (!tile_wpair || tile_zero1 || tile_sig1[ProbSigWidth-1]));
+      sum_in_valid && sum_in_first |-> reading && !issue_last && read_pair == sum_in_pair);
+
+  update_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_in_valid |-> ##ScaleAddLatency update_valid);
 
   // MARKERS AND PAGE COUNTS
-  logic page_open;
   logic tile_marker_due;
   logic state_due;
   mark_e pending_mark;
@@ -203,20 +202,15 @@ module rpa_softmax_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      page_open       <= 1'b0;
       tile_marker_due <= 1'b0;
       state_due       <= 1'b0;
       pending_mark    <= MARK_END;
       pages_in        <= '0;
       pages_out       <= '0;
     end else begin
-      if (score_data) begin
-        page_open <= !score_last;
-        if (score_last) pages_in <= pages_in + 1'b1;
-      end
+      if (score_data && score_last) pages_in <= pages_in + 1'b1;
       if (tile_handoff) pages_out <= pages_out + 1'b1;
       if (score_marker) begin
-        page_open       <= 1'b0;
         tile_marker_due <= 1'b1;
         state_due       <= 1'b1;
         pending_mark    <= score_mark;
@@ -229,10 +223,6 @@ module rpa_softmax_chk
       if (state_handoff) state_due <= 1'b0;
     end
   end
-
-  end_after_whole_pages :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      score_marker && score_mark == MARK_END |-> !page_open);
 
   one_marker_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -253,61 +243,51 @@ module rpa_softmax_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_marker |-> pages_out == pages_in && tile_done == '0);
 
-  // PAGE SUM PIPELINE
-  page_sum_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sum_in_valid |-> ##AlignSumLatency sum_out_valid);
-
-  update_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sum_out_valid |-> ##ScaleAddLatency update_valid);
-
 endmodule
 
 bind rpa_softmax rpa_softmax_chk u_softmax_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_active   (compute_job.active),
-    .job_tag      (compute_job.tag),
-    .heads        (heads),
-    .score_valid  (scores.valid),
-    .score_ready  (scores.ready),
-    .score_mark   (scores.mark),
-    .score_tag    (scores.tag),
-    .score_head   (scores.head),
-    .score_token  (scores.token),
-    .score_pair   (scores.pair),
-    .score_last   (scores.last),
-    .score0       (scores.score0),
-    .score1       (scores.score1),
-    .tile_we      (prob_tiles.we),
-    .tile_wbuf    (prob_tiles.wbuf),
-    .tile_whead   (prob_tiles.whead),
-    .tile_wpair   (prob_tiles.wpair),
-    .tile_zero0   (prob_tiles.wprob0.zero),
-    .tile_zero1   (prob_tiles.wprob1.zero),
-    .tile_sig0    (prob_tiles.wprob0.sig),
-    .tile_sig1    (prob_tiles.wprob1.sig),
-    .tile_valid   (prob_tiles.valid),
-    .tile_ready   (prob_tiles.ready),
-    .tile_mark    (prob_tiles.mark),
-    .tile_tag     (prob_tiles.tag),
-    .tile_buffer  (prob_tiles.buffer),
-    .tile_shift   (prob_tiles.shift),
-    .tile_fresh   (prob_tiles.fresh),
-    .state_valid  (head_state.valid),
-    .state_ready  (head_state.ready),
-    .state_mark   (head_state.mark),
-    .state_tag    (head_state.tag),
-    .state_runmax (head_state.runmax),
-    .state_sum    (head_state.sum),
-    .state_empty  (head_state.empty),
-    .state_poison (head_state.poison),
-    .tile_free    (tile_free),
-    .tile_done    (tile_done),
-    .start        (start),
-    .alloc_tile   (alloc_tile),
-    .sum_in_valid (u_sum.sum_in_valid),
-    .sum_out_valid(u_sum.sum_out_valid),
-    .update_valid (u_sum.update_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_active     (compute_job.active),
+    .job_tag        (compute_job.tag),
+    .heads          (heads),
+    .score_valid    (scores.valid),
+    .score_ready    (scores.ready),
+    .score_mark     (scores.mark),
+    .score_last     (scores.last),
+    .tile_we        (prob_tiles.we),
+    .tile_wbuf      (prob_tiles.wbuf),
+    .tile_whead     (prob_tiles.whead),
+    .tile_wtoken    (prob_tiles.wtoken),
+    .tile_wprob     (prob_tiles.wprob),
+    .tile_valid     (prob_tiles.valid),
+    .tile_ready     (prob_tiles.ready),
+    .tile_mark      (prob_tiles.mark),
+    .tile_tag       (prob_tiles.tag),
+    .tile_buffer    (prob_tiles.buffer),
+    .tile_shift     (prob_tiles.shift),
+    .tile_fresh     (prob_tiles.fresh),
+    .state_valid    (head_state.valid),
+    .state_ready    (head_state.ready),
+    .state_mark     (head_state.mark),
+    .state_tag      (head_state.tag),
+    .state_runmax   (head_state.runmax),
+    .state_sum      (head_state.sum),
+    .state_empty    (head_state.empty),
+    .state_poison   (head_state.poison),
+    .group_push     (u_intake.complete_q2),
+    .group_valid    (group_valid),
+    .reading        (u_reader.reading),
+    .issue_last     (u_reader.issue_last),
+    .read_pair      (u_reader.read_pair),
+    .tile_free      (tile_free),
+    .tile_done      (tile_done),
+    .allocate       (allocate),
+    .alloc_tile     (alloc_tile),
+    .sum_in_valid   (exp_valid),
+    .sum_in_first   (exp_first),
+    .sum_in_pair    (exp_side.pair),
+    .sum_base       (u_sum.base),
+    .update_in_valid(u_sum.update_in_valid),
+    .update_valid   (u_sum.update_valid)
 );

@@ -9,11 +9,13 @@ module rpa_softmax_exp
     input  logic                    rst_n,
     input  logic                    in_valid,
     input  logic    [SideWidth-1:0] in_side,
+    input  logic    [    Lanes-1:0] masked,     // outside the attended rows or beyond G
     input  fp32_t   [    Lanes-1:0] score,
     input  runmax_t [    Lanes-1:0] runmax,
     output logic                    out_valid,
     output logic    [SideWidth-1:0] out_side,
-    output prob_t   [    Lanes-1:0] prob
+    output prob_t   [    Lanes-1:0] prob,
+    output logic                    busy
 );
 
   localparam int unsigned Stages = 9;
@@ -71,7 +73,7 @@ module rpa_softmax_exp
     logic [ScaleShiftWidth-1:0] right_shift;
     logic [2*IntBits-1:0] shifted;
     logic sign_d1;
-    logic special_d1;
+    logic attended_d1;
     logic saturate_d1;
     logic [IntBits-1:0] whole_d1;
     logic fraction_d1;
@@ -84,7 +86,7 @@ module rpa_softmax_exp
 
     always_comb begin
       sign_d1 = score[lane][31];
-      special_d1 = (field == FieldMax);
+      attended_d1 = !masked[lane] && (field != FieldMax);
       saturate_d1 = (field >= FieldSaturate);
       if (field < FieldTiny) begin
         whole_d1 = '0;
@@ -96,7 +98,7 @@ module rpa_softmax_exp
     end
 
     logic sign_q1;
-    logic special_q1;
+    logic attended_q1;
     logic saturate_q1;
     logic [IntBits-1:0] whole_q1;
     logic fraction_q1;
@@ -104,7 +106,7 @@ module rpa_softmax_exp
 
     always_ff @(posedge clk) begin
       sign_q1     <= sign_d1;
-      special_q1  <= special_d1;
+      attended_q1 <= attended_d1;
       saturate_q1 <= saturate_d1;
       whole_q1    <= whole_d1;
       fraction_q1 <= fraction_d1;
@@ -124,14 +126,14 @@ module rpa_softmax_exp
       end
     end
 
-    logic special_q2;
+    logic attended_q2;
     fixed_t floor_q2;
     runmax_t runmax_q2;
 
     always_ff @(posedge clk) begin
-      special_q2 <= special_q1;
-      floor_q2   <= floor_d2;
-      runmax_q2  <= runmax_q1;
+      attended_q2 <= attended_q1;
+      floor_q2    <= floor_d2;
+      runmax_q2   <= runmax_q1;
     end
 
     // STAGE 3: SUBTRACT THE RUNNING MAXIMUM
@@ -139,12 +141,12 @@ module rpa_softmax_exp
 
     assign offset_d3 = diff_t'(floor_q2) - (diff_t'(runmax_q2) <<< ScaleBits);
 
-    logic  special_q3;
+    logic  attended_q3;
     diff_t offset_q3;
 
     always_ff @(posedge clk) begin
-      special_q3 <= special_q2;
-      offset_q3  <= offset_d3;
+      attended_q3 <= attended_q2;
+      offset_q3   <= offset_d3;
     end
 
     // STAGE 4: RANGE REDUCTION
@@ -162,13 +164,14 @@ module rpa_softmax_exp
     assign remainder = fraction[RemainderBits-1:0];
 
     always_comb begin
-      zero_d4   = special_q3 || (clamped < -(diff_t'(MinExponent) <<< ScaleBits));
+      zero_d4   = !attended_q3 || (clamped < -(diff_t'(MinExponent) <<< ScaleBits));
       nexp_d4   = ProbExpWidth'(-(clamped >>> ScaleBits));
       index_d4  = fraction[ScaleBits-1-:IndexBits];
       linear_d4 = LinearBits'(remainder) * LinearBits'(LinearCoeff);
       square_d4 = SquareBits'(remainder) * SquareBits'(remainder);
     end
 
+    logic attended_q4;
     logic zero_q4;
     logic [ProbExpWidth-1:0] nexp_q4;
     logic [IndexBits-1:0] index_q4;
@@ -176,9 +179,10 @@ module rpa_softmax_exp
     logic [SquareBits-1:0] square_q4;
 
     always_ff @(posedge clk) begin
-      zero_q4   <= zero_d4;
-      nexp_q4   <= nexp_d4;
-      index_q4  <= index_d4;
+      attended_q4 <= attended_q3;
+      zero_q4 <= zero_d4;
+      nexp_q4 <= nexp_d4;
+      index_q4 <= index_d4;
       linear_q4 <= linear_d4;
       square_q4 <= square_d4;
     end
@@ -197,6 +201,7 @@ module rpa_softmax_exp
         * QuadHalfBits'(QuadCoeff);
     assign quad_low_d5 = QuadHalfBits'(square_q4[SquareHalfBits-1:0]) * QuadHalfBits'(QuadCoeff);
 
+    logic attended_q5;
     logic zero_q5;
     logic [ProbExpWidth-1:0] nexp_q5;
     logic [TableBits-1:0] table_q5;
@@ -205,6 +210,7 @@ module rpa_softmax_exp
     logic [QuadHalfBits-1:0] quad_low_q5;
 
     always_ff @(posedge clk) begin
+      attended_q5  <= attended_q4;
       zero_q5      <= zero_q4;
       nexp_q5      <= nexp_q4;
       table_q5     <= table_d5;
@@ -223,6 +229,7 @@ module rpa_softmax_exp
         + (QuadHalfBits + 1)'(quad_low_q5 >> SquareHalfBits);
     assign quad_d6 = QuadOutBits'(quad_sum >> (QuadShift - SquareHalfBits));
 
+    logic attended_q6;
     logic zero_q6;
     logic [ProbExpWidth-1:0] nexp_q6;
     logic [TableBits-1:0] table_q6;
@@ -230,11 +237,12 @@ module rpa_softmax_exp
     logic [QuadOutBits-1:0] quad_q6;
 
     always_ff @(posedge clk) begin
-      zero_q6   <= zero_q5;
-      nexp_q6   <= nexp_q5;
-      table_q6  <= table_q5;
+      attended_q6 <= attended_q5;
+      zero_q6 <= zero_q5;
+      nexp_q6 <= nexp_q5;
+      table_q6 <= table_q5;
       linear_q6 <= linear_q5;
-      quad_q6   <= quad_d6;
+      quad_q6 <= quad_d6;
     end
 
     // STAGE 7: POLYNOMIAL
@@ -244,16 +252,18 @@ module rpa_softmax_exp
 
     assign poly_d7 = {1'b1, (PolyBits - 1)'(linear_q6) + (PolyBits - 1)'(quad_q6)};
 
+    logic attended_q7;
     logic zero_q7;
     logic [ProbExpWidth-1:0] nexp_q7;
     logic [TableBits-1:0] table_q7;
     logic [PolyBits-1:0] poly_q7;
 
     always_ff @(posedge clk) begin
-      zero_q7  <= zero_q6;
-      nexp_q7  <= nexp_q6;
+      attended_q7 <= attended_q6;
+      zero_q7 <= zero_q6;
+      nexp_q7 <= nexp_q6;
       table_q7 <= table_q6;
-      poly_q7  <= poly_d7;
+      poly_q7 <= poly_d7;
     end
 
     // STAGE 8: HALF PRODUCTS
@@ -265,12 +275,14 @@ module rpa_softmax_exp
     assign high_product_d8 = (TableBits + PolyHighBits)'(table_q7)
         * (TableBits + PolyHighBits)'(poly_q7[PolyBits-1:PolyLowBits]);
 
+    logic attended_q8;
     logic zero_q8;
     logic [ProbExpWidth-1:0] nexp_q8;
     logic [TableBits+PolyLowBits-1:0] low_product_q8;
     logic [TableBits+PolyHighBits-1:0] high_product_q8;
 
     always_ff @(posedge clk) begin
+      attended_q8     <= attended_q7;
       zero_q8         <= zero_q7;
       nexp_q8         <= nexp_q7;
       low_product_q8  <= low_product_d8;
@@ -286,7 +298,7 @@ module rpa_softmax_exp
     assign scaled  = (ProductBits - ProductShift)'(product >> ProductShift);
 
     always_comb begin
-      prob_d9 = '{zero: 1'b1, nexp: '0, sig: '0};
+      prob_d9 = '{attended: attended_q8, zero: 1'b1, nexp: '0, sig: '0};
       if (!zero_q8) begin
         prob_d9.zero = 1'b0;
         prob_d9.nexp = nexp_q8;
@@ -313,6 +325,7 @@ module rpa_softmax_exp
   end
 
   assign out_valid = valid_q[Stages-1];
-  assign out_side  = side_q[Stages-1];
+  assign busy = valid_q != '0;
+  assign out_side = side_q[Stages-1];
 
 endmodule

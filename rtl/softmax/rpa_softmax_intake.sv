@@ -1,94 +1,93 @@
-// Score intake that packs scores into page buffer words and tracks each head's page maximum.
+// Score intake that writes the page buffer and collects the page maximum of each head pair.
 module rpa_softmax_intake
   import rpa_pkg::*;
-#(
-    localparam int unsigned HeadCountWidth = HeadWidth + 1,
-    localparam int unsigned WordAddrWidth = 1 + RowWidth + HeadWidth - 1,
-    localparam int unsigned WordWidth = 64
-) (
+  import rpa_softmax_pkg::*;
+(
     input logic                      clk,
     input logic                      rst_n,
     input logic                      clear,  // job end
     input logic [HeadCountWidth-1:0] heads,
 
-    // ACCEPTED TRANSFERS
-    input  logic  take,
+    // SCORE LINK
     input  head_t head,
     input  row_t  token,
+    input  row_t  row_first,
+    input  row_t  row_last,
     input  logic  pair,
     input  logic  last,
     input  fp32_t score0,
     input  fp32_t score1,
-    output logic  write_bank,  // bank of the page being received
+    output logic  accept,     // the data transfer on the link may be taken
+    input  logic  take,
     output logic  busy,
 
     // PAGE BUFFER WRITE PORT
     output logic                     buffer_we,
     output logic [WordAddrWidth-1:0] buffer_waddr,
     output logic [    WordWidth-1:0] buffer_wdata,
+    output logic [    WordWidth-1:0] buffer_wmask,
 
-    // PAGE STATISTICS
-    input  logic                        release_valid,  // a page read has started
-    input  logic                        release_bank,
-    output logic                        complete,       // last transfer of a page merged
-    output logic                        complete_bank,
-    output logic    [1:0][NumHeads-1:0] page_live,
-    output logic    [1:0][NumHeads-1:0] page_poison,
-    output runmax_t [1:0][NumHeads-1:0] page_ceiling
+    // BANK RELEASE
+    input logic release_valid,  // the reader is done with a page
+    input logic release_bank,
+
+    // COMPLETE HEAD PAIRS
+    output logic   group_valid,
+    input  logic   group_take,
+    output group_t group
 );
 
   localparam int unsigned Banks = 2;
-  localparam runmax_t CeilingMax = runmax_t'(16'sh7FFF);
-  localparam runmax_t CeilingMin = runmax_t'(-16'sh8000);
-
-  // SCORE CLASSES AND CEILING
-  localparam int unsigned SigBits = 24;
-  localparam int unsigned FracBits = SigBits - 1;
+  localparam int unsigned ScoreWidth = 32;
   localparam int unsigned FieldBits = 8;
+  localparam int unsigned FracBits = 23;
   localparam logic [FieldBits-1:0] FieldMax = '1;
-  localparam logic [FieldBits-1:0] FieldOne = 8'd127;
-  localparam logic [FieldBits-1:0] FieldSaturate = 8'd142;
-  localparam logic [FieldBits-1:0] FieldWhole = 8'd150;
-  localparam int unsigned CeilBits = RunMaxWidth + 2;
 
-  typedef struct packed {
-    logic    live;    // finite, counts toward the page maximum
-    logic    poison;  // NaN or plus infinity
-    runmax_t ceiling;
-  } class_t;
-
-  function automatic class_t classify(input fp32_t score);
-    class_t result;
-    logic [FieldBits-1:0] field;
-    logic [FracBits-1:0] frac;
-    logic [SigBits-1:0] sig;
-    logic [CeilBits-1:0] whole;
-    logic fraction;
-    logic signed [CeilBits-1:0] ceiling;
-    field = score[30:FracBits];
-    frac = score[FracBits-1:0];
-    sig = {field != '0, frac};
-    result.poison = (field == FieldMax) && (frac != '0 || !score[31]);
-    result.live = (field != FieldMax);
-    whole = CeilBits'(sig >> (FieldWhole - field));
-    fraction = (sig & ~({SigBits{1'b1}} << (FieldWhole - field))) != '0;
-    ceiling = score[31] ? -whole : whole + CeilBits'(fraction);
-    if (field >= FieldSaturate) begin
-      result.ceiling = score[31] ? CeilingMin : CeilingMax;
-    end else if (field < FieldOne) begin
-      result.ceiling = (!score[31] && sig != '0) ? runmax_t'(1) : runmax_t'(0);
-    end else if (ceiling > CeilBits'(CeilingMax)) begin
-      result.ceiling = CeilingMax;
-    end else begin
-      result.ceiling = runmax_t'(ceiling);
-    end
-    return result;
+  // Unsigned order of FP32 values, NaN excluded.
+  function automatic logic [ScoreWidth-1:0] order_key(input fp32_t score);
+    return score[31] ? ~score : {1'b1, score[30:0]};
   endfunction
 
+  // BANK STATE
+  // A bank is held from the first transfer of its page until the reader has
+  // issued the page's last read.
+  logic write_bank;
+  logic page_open;
+  logic [Banks-1:0] held;
+  logic ends_group;
+  logic group_room;
+
+  logic take_q1;
+  logic group_end_q1;
+  logic complete_q2;
+
+  // The transfer that ends a head pair waits while an earlier pair still
+  // occupies the single group register or is on its way there.
+  assign ends_group = token == row_last
+      && (pair || head[0] || HeadCountWidth'(head) == heads - HeadCountWidth'(1));
+  assign group_room = !group_valid && !(take_q1 && group_end_q1) && !complete_q2;
+  assign accept = (page_open || !held[write_bank]) && (!ends_group || group_room);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_bank <= 1'b0;
+      page_open  <= 1'b0;
+      held       <= '0;
+    end else begin
+      if (release_valid) held[release_bank] <= 1'b0;
+      if (take) begin
+        if (!page_open) held[write_bank] <= 1'b1;
+        page_open <= !last;
+        if (last) write_bank <= !write_bank;
+      end
+    end
+  end
+
   // STAGE 1: ACCEPTED TRANSFER
-  logic  take_q1;
   head_t head_q1;
   row_t  token_q1;
+  row_t  row_first_q1;
+  row_t  row_last_q1;
   logic  pair_q1;
   logic  last_q1;
   logic  bank_q1;
@@ -104,108 +103,122 @@ module rpa_softmax_intake
   end
 
   always_ff @(posedge clk) begin
-    head_q1   <= head;
-    token_q1  <= token;
-    pair_q1   <= pair;
-    last_q1   <= last;
-    bank_q1   <= write_bank;
-    score0_q1 <= score0;
-    score1_q1 <= score1;
+    head_q1      <= head;
+    token_q1     <= token;
+    row_first_q1 <= row_first;
+    row_last_q1  <= row_last;
+    pair_q1      <= pair;
+    last_q1      <= last;
+    bank_q1      <= write_bank;
+    score0_q1    <= score0;
+    score1_q1    <= score1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      write_bank <= 1'b0;
-    end else if (take && last) begin
-      write_bank <= !write_bank;
+  logic [Lanes-1:0] lane_valid;
+  fp32_t [Lanes-1:0] lane_score;
+  logic group_start_q1;
+
+  assign lane_valid[0] = pair_q1 || !head_q1[0];
+  assign lane_valid[1] = pair_q1 || head_q1[0];
+  assign lane_score[0] = score0_q1;
+  assign lane_score[1] = pair_q1 ? score1_q1 : score0_q1;
+  assign group_start_q1 = token_q1 == row_first_q1 && !head_q1[0];
+  assign group_end_q1 = token_q1 == row_last_q1
+      && (pair_q1 || head_q1[0] || HeadCountWidth'(head_q1) == heads - HeadCountWidth'(1));
+
+  // A single score goes to its half of the word under the write mask.
+  assign buffer_we = take_q1;
+  assign buffer_waddr = {bank_q1, head_q1[HeadWidth-1:1], token_q1};
+  assign buffer_wdata = {lane_score[1], lane_score[0]};
+  assign buffer_wmask = {{ScoreWidth{lane_valid[1]}}, {ScoreWidth{lane_valid[0]}}};
+
+  // HEAD PAIR MAXIMUM
+  logic  [Lanes-1:0] acc_live;
+  logic  [Lanes-1:0] acc_poison;
+  fp32_t [Lanes-1:0] acc_max;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic [FieldBits-1:0] field;
+    logic finite;
+    logic poison;
+    logic base_live;
+    logic base_poison;
+    logic larger;
+
+    assign field = lane_score[lane][30:FracBits];
+    assign finite = field != FieldMax;
+    assign poison = field == FieldMax
+        && (lane_score[lane][FracBits-1:0] != '0 || !lane_score[lane][31]);
+    assign base_live = acc_live[lane] && !group_start_q1;
+    assign base_poison = acc_poison[lane] && !group_start_q1;
+    assign larger = order_key(lane_score[lane]) > order_key(acc_max[lane]);
+
+    always_ff @(posedge clk) begin
+      if (take_q1) begin
+        if (lane_valid[lane]) begin
+          acc_live[lane]   <= base_live || finite;
+          acc_poison[lane] <= base_poison || poison;
+          if (finite && (!base_live || larger)) acc_max[lane] <= lane_score[lane];
+        end else if (group_start_q1) begin
+          acc_live[lane]   <= 1'b0;
+          acc_poison[lane] <= 1'b0;
+        end
+      end
     end
   end
 
-  // STAGE 2: WORD ASSEMBLY AND CLASSES
-  // A single score of an even head waits for its odd neighbour, because the
-  // page buffer has no write mask. The last head of an odd G goes alone.
-  fp32_t even_hold;
-  logic  odd_single;
-  logic  lone_even;
-
-  assign odd_single = !pair_q1 && head_q1[0];
-  assign lone_even = !pair_q1 && !head_q1[0]
-      && (HeadCountWidth'(head_q1) == heads - HeadCountWidth'(1));
+  // STAGE 2: COMPLETE HEAD PAIR
+  logic [PairWidth-1:0] pair_q2;
+  logic                 bank_q2;
+  logic                 last_q2;
+  row_t                 row_first_q2;
+  row_t                 row_last_q2;
 
   always_ff @(posedge clk) begin
-    if (take_q1 && !pair_q1 && !head_q1[0]) even_hold <= score0_q1;
+    if (!rst_n || clear) begin
+      complete_q2 <= 1'b0;
+    end else begin
+      complete_q2 <= take_q1 && group_end_q1;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    pair_q2      <= head_q1[HeadWidth-1:1];
+    bank_q2      <= bank_q1;
+    last_q2      <= last_q1;
+    row_first_q2 <= row_first_q1;
+    row_last_q2  <= row_last_q1;
+  end
+
+  group_t group_d;
 
   always_comb begin
-    buffer_we = take_q1 && (pair_q1 || odd_single || lone_even);
-    buffer_waddr = {bank_q1, token_q1, head_q1[HeadWidth-1:1]};
-    if (pair_q1) buffer_wdata = {score1_q1, score0_q1};
-    else if (odd_single) buffer_wdata = {score0_q1, even_hold};
-    else buffer_wdata = {Fp32PosZero, score0_q1};
-  end
-
-  logic   take_q2;
-  head_t  head_q2;
-  logic   pair_q2;
-  logic   last_q2;
-  logic   bank_q2;
-  class_t class0_q2;
-  class_t class1_q2;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      take_q2 <= 1'b0;
-    end else begin
-      take_q2 <= take_q1;
+    group_d.pair = pair_q2;
+    group_d.bank = bank_q2;
+    group_d.page_last = last_q2;
+    group_d.row_first = row_first_q2;
+    group_d.row_last = row_last_q2;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      group_d.lanes[lane] = score_bounds(acc_max[lane]);
+      group_d.lanes[lane].live = acc_live[lane];
+      group_d.lanes[lane].poison = acc_poison[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    head_q2   <= head_q1;
-    pair_q2   <= pair_q1;
-    last_q2   <= last_q1;
-    bank_q2   <= bank_q1;
-    class0_q2 <= classify(score0_q1);
-    class1_q2 <= classify(score1_q1);
-  end
-
-  // STAGE 3: PAGE STATISTICS
-  head_t head_next;
-
-  assign head_next = head_q2 + head_t'(1);
-
-  always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      page_live    <= '0;
-      page_poison  <= '0;
-      page_ceiling <= {(Banks * NumHeads) {CeilingMin}};
-    end else begin
-      if (release_valid) begin
-        page_live[release_bank]    <= '0;
-        page_poison[release_bank]  <= '0;
-        page_ceiling[release_bank] <= {NumHeads{CeilingMin}};
-      end
-      if (take_q2) begin
-        if (class0_q2.live) begin
-          page_live[bank_q2][head_q2] <= 1'b1;
-          if (class0_q2.ceiling > page_ceiling[bank_q2][head_q2]) begin
-            page_ceiling[bank_q2][head_q2] <= class0_q2.ceiling;
-          end
-        end
-        if (class0_q2.poison) page_poison[bank_q2][head_q2] <= 1'b1;
-        if (pair_q2 && class1_q2.live) begin
-          page_live[bank_q2][head_next] <= 1'b1;
-          if (class1_q2.ceiling > page_ceiling[bank_q2][head_next]) begin
-            page_ceiling[bank_q2][head_next] <= class1_q2.ceiling;
-          end
-        end
-        if (pair_q2 && class1_q2.poison) page_poison[bank_q2][head_next] <= 1'b1;
-      end
+      group_valid <= 1'b0;
+    end else if (complete_q2) begin
+      group_valid <= 1'b1;
+    end else if (group_take) begin
+      group_valid <= 1'b0;
     end
   end
 
-  assign complete = take_q2 && last_q2;
-  assign complete_bank = bank_q2;
-  assign busy = take_q1 || take_q2;
+  always_ff @(posedge clk) begin
+    if (complete_q2) group <= group_d;
+  end
+
+  assign busy = take_q1 || complete_q2;
 
 endmodule

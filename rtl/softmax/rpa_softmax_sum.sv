@@ -1,178 +1,184 @@
-// Page sums of the probabilities and the running sum update of every head.
+// Page sums of the probabilities, formed token by token, and the running sum of every head.
 module rpa_softmax_sum
   import rpa_pkg::*;
-#(
-    localparam int unsigned HeadCountWidth = HeadWidth + 1,
-    localparam int unsigned PairWidth = HeadWidth - 1
-) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      clear,  // job end
-    input logic [HeadCountWidth-1:0] heads,
+  import rpa_softmax_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,  // job end
 
-    // PROBABILITIES IN HEAD-PAIR ORDER
+    // PROBABILITIES OF ONE HEAD PAIR IN TOKEN ORDER
     input logic                  in_valid,
-    input logic                  in_pair,
-    input logic                  in_tile,
-    input logic  [PairWidth-1:0] in_pair_index,
-    input row_t                  in_token,
-    input prob_t                 in_prob0,
-    input prob_t                 in_prob1,
+    input logic                  in_first,     // token 0
+    input logic                  in_last,      // token 15
+    input logic  [PairWidth-1:0] in_pair,
+    input logic                  in_present1,
+    input prob_t [    Lanes-1:0] in_prob,
 
-    // PAGE SHIFTS OF EACH TILE BUFFER
-    input shift_t [1:0][NumHeads-1:0] context_shift,
+    // CONTEXT OF THE HEAD PAIR, SAMPLED WITH TOKEN 0
+    input shift_t [Lanes-1:0]                group_shift,
+    input logic   [Lanes-1:0][NexpWidth-1:0] group_nexp,
 
     output fp32_t [NumHeads-1:0] running_sum,
-    output logic                 done,         // last head of a page updated
-    output logic                 done_tile
+    output logic                 busy
 );
 
-  localparam int unsigned LaneExpWidth = 12;
-  localparam int unsigned ProbExpOffset = ProbSigWidth - 1;
-  localparam int unsigned SumFrac = 4;
-  localparam row_t LastToken = row_t'(PageTokens - 1);
+  localparam int unsigned Frac = 4;
+  localparam int unsigned AlignWidth = ProbSigWidth + Frac;
+  localparam int unsigned TotalWidth = AlignWidth + RowWidth;
+  localparam int unsigned DistanceWidth = ProbExpWidth;
+  localparam int unsigned RoundExpWidth = NexpWidth + 2;
+  localparam int unsigned ExpOffset = ProbSigWidth - 1 + Frac;
 
-  typedef struct packed {
-    logic [ProbSigWidth-1:0] sig;   // zero for a zero probability
-    logic [ProbExpWidth-1:0] nexp;
-  } entry_t;
+  typedef logic [TotalWidth-1:0] total_t;
 
-  typedef struct packed {
-    head_t head;
-    logic  tile;
-  } page_head_t;
-
-  function automatic entry_t to_entry(input prob_t prob);
-    entry_t entry;
-    entry.sig  = prob.zero ? '0 : prob.sig;
-    entry.nexp = prob.nexp;
-    return entry;
-  endfunction
-
-  // TOKEN COLLECTION
-  // The even head of a pair is summed as its last token arrives. The odd
-  // head is copied aside and summed one cycle later, because the next pair
-  // starts overwriting the collection registers at once.
-  entry_t [PageTokens-2:0] even_entries;
-  entry_t [PageTokens-2:0] odd_entries;
-  entry_t [PageTokens-1:0] odd_snapshot;
-  logic odd_pending;
-  page_head_t odd_tag;
-  logic page_end;
-
-  assign page_end = in_valid && (in_token == LastToken);
+  // CONTEXT
+  shift_t [Lanes-1:0] shift;
+  logic [Lanes-1:0][NexpWidth-1:0] nexp;
 
   always_ff @(posedge clk) begin
-    if (in_valid && !page_end) begin
-      even_entries[in_token] <= to_entry(in_prob0);
-      odd_entries[in_token]  <= to_entry(in_prob1);
-    end
-    if (page_end) begin
-      odd_snapshot <= {to_entry(in_prob1), odd_entries};
-      odd_tag      <= '{head: {in_pair_index, 1'b1}, tile: in_tile};
+    if (in_valid && in_first) begin
+      shift <= group_shift;
+      nexp  <= group_nexp;
     end
   end
+
+  // ALIGNED ACCUMULATION
+  // The page's largest score fixes the largest probability exponent before
+  // any probability arrives, so each one is aligned and added as it comes.
+  logic [Lanes-1:0][NexpWidth-1:0] base;
+  total_t [Lanes-1:0] accumulated;
+  total_t [Lanes-1:0] total_d;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic [DistanceWidth-1:0] distance;
+    logic [AlignWidth-1:0] aligned;
+    total_t previous;
+
+    assign base[lane] = in_first ? group_nexp[lane] : nexp[lane];
+    assign distance   = in_prob[lane].nexp - base[lane][DistanceWidth-1:0];
+    assign previous   = in_first ? '0 : accumulated[lane];
+
+    always_comb begin
+      aligned = {in_prob[lane].sig, Frac'(0)} >> distance;
+      if (in_prob[lane].zero || distance >= DistanceWidth'(AlignWidth)) aligned = '0;
+      total_d[lane] = previous + total_t'(aligned);
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_valid) accumulated[lane] <= total_d[lane];
+    end
+  end
+
+  // ROUND, ONE HEAD A CYCLE
+  logic round_pending;
+  logic round_lane;
+  logic round_present1;
+  logic [PairWidth-1:0] round_pair;
+  total_t [Lanes-1:0] round_total;
+  logic [Lanes-1:0][NexpWidth-1:0] round_nexp;
+  shift_t [Lanes-1:0] round_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      odd_pending <= 1'b0;
-    end else begin
-      odd_pending <= page_end && in_pair;
+      round_pending <= 1'b0;
+      round_lane    <= 1'b0;
+    end else if (in_valid && in_last) begin
+      round_pending <= 1'b1;
+      round_lane    <= 1'b0;
+    end else if (round_pending) begin
+      round_pending <= !round_lane && round_present1;
+      round_lane    <= 1'b1;
     end
   end
-
-  // PAGE SUM
-  entry_t [PageTokens-1:0] sum_entries;
-  page_head_t sum_tag;
-  logic sum_in_valid;
-  logic [PageTokens-1:0] lane_sign;
-  logic [PageTokens-1:0][ProbSigWidth-1:0] lane_sig;
-  logic [PageTokens-1:0][LaneExpWidth-1:0] lane_exp;
-  logic sum_out_valid;
-  fp32_t page_sum;
-
-  always_comb begin
-    if (odd_pending) begin
-      sum_entries = odd_snapshot;
-      sum_tag = odd_tag;
-    end else begin
-      sum_entries = {to_entry(in_prob0), even_entries};
-      sum_tag = '{head: {in_pair_index, 1'b0}, tile: in_tile};
-    end
-    for (int token = 0; token < PageTokens; token++) begin
-      lane_sig[token] = sum_entries[token].sig;
-      lane_exp[token] = -LaneExpWidth'(sum_entries[token].nexp) - LaneExpWidth'(ProbExpOffset);
-    end
-  end
-
-  assign sum_in_valid = odd_pending || page_end;
-  assign lane_sign = '0;
-
-  rpa_align_sum #(
-      .Lanes   (PageTokens),
-      .SigWidth(ProbSigWidth),
-      .ExpWidth(LaneExpWidth),
-      .Frac    (SumFrac)
-  ) u_page_sum (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sum_in_valid),
-      .lane_sign(lane_sign),
-      .lane_sig (lane_sig),
-      .lane_exp (lane_exp),
-      .lane_nan ('0),
-      .lane_inf ('0),
-      .out_valid(sum_out_valid),
-      .out_sum  (page_sum)
-  );
-
-  page_head_t [AlignSumLatency-1:0] sum_tag_q;
 
   always_ff @(posedge clk) begin
-    sum_tag_q <= {sum_tag_q[AlignSumLatency-2:0], sum_tag};
+    if (in_valid && in_last) begin
+      round_pair     <= in_pair;
+      round_present1 <= in_present1;
+      round_total    <= total_d;
+      round_nexp     <= base;
+      round_shift    <= shift;
+    end
+  end
+
+  logic signed [RoundExpWidth-1:0] round_exp;
+  fp32_t rounded;
+
+  assign round_exp = -RoundExpWidth'(round_nexp[round_lane]) - RoundExpWidth'(ExpOffset);
+
+  rpa_fp32_round #(
+      .MagWidth(TotalWidth),
+      .ExpWidth(RoundExpWidth)
+  ) u_round (
+      .sign     (1'b0),
+      .magnitude(round_total[round_lane]),
+      .exponent (round_exp),
+      .result   (rounded)
+  );
+
+  logic   update_in_valid;
+  head_t  update_head;
+  fp32_t  page_sum;
+  shift_t page_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      update_in_valid <= 1'b0;
+    end else begin
+      update_in_valid <= round_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_head <= {round_pair, round_lane};
+    page_sum    <= rounded;
+    page_shift  <= round_shift[round_lane];
   end
 
   // RUNNING SUM UPDATE
   // A head's sum stays +0 until its first live page, since every earlier page
   // adds +0, so the fresh page needs no copy path. 0 + sum is the sum exactly.
-  page_head_t update_tag;
-  fp32_t previous;
-  shift_t previous_shift;
   logic update_valid;
   fp32_t updated;
-
-  assign update_tag = sum_tag_q[AlignSumLatency-1];
-  assign previous = running_sum[update_tag.head];
-  assign previous_shift = context_shift[update_tag.tile][update_tag.head];
+  head_t [ScaleAddLatency-1:0] update_head_q;
 
   rpa_fp32_scale_add u_update (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_out_valid),
-      .a        (previous),
-      .ka       (previous_shift),
+      .in_valid (update_in_valid),
+      .a        (running_sum[update_head]),
+      .ka       (page_shift),
       .b        (page_sum),
       .kb       ('0),
       .out_valid(update_valid),
       .result   (updated)
   );
 
-  page_head_t [ScaleAddLatency-1:0] update_tag_q;
-
   always_ff @(posedge clk) begin
-    update_tag_q <= {update_tag_q[ScaleAddLatency-2:0], update_tag};
+    update_head_q <= {update_head_q[ScaleAddLatency-2:0], update_head};
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       running_sum <= '0;
     end else if (update_valid) begin
-      running_sum[update_tag_q[ScaleAddLatency-1].head] <= updated;
+      running_sum[update_head_q[ScaleAddLatency-1]] <= updated;
     end
   end
 
-  assign done = update_valid
-      && (HeadCountWidth'(update_tag_q[ScaleAddLatency-1].head) == heads - HeadCountWidth'(1));
-  assign done_tile = update_tag_q[ScaleAddLatency-1].tile;
+  // The scale-add pipeline keeps its own valid bits, and a job ends only
+  // after they drain.
+  logic [ScaleAddLatency-1:0] update_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      update_busy <= '0;
+    end else begin
+      update_busy <= {update_busy[ScaleAddLatency-2:0], update_in_valid};
+    end
+  end
+
+  assign busy = round_pending || update_in_valid || (update_busy != '0);
 
 endmodule

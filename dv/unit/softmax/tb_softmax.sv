@@ -2,7 +2,8 @@ module tb_softmax;
   import rpa_pkg::*;
 
   localparam int unsigned ProbBits = $bits(prob_t);
-  localparam int unsigned ProbVectorBits = PageTokens * ProbBits;
+  localparam int unsigned ModelProbBits = ProbBits - 1;  // zero, nexp, sig
+  localparam int unsigned ModelVectorBits = PageTokens * ModelProbBits;
 
   // REFERENCE MODEL
   import "DPI-C" function void rpa_dpi_softmax_page(
@@ -11,7 +12,7 @@ module tb_softmax;
     inout int runmax,
     inout int unsigned sum,
     input bit [511:0] scores,
-    output bit [ProbVectorBits-1:0] probs,
+    output bit [ModelVectorBits-1:0] probs,
     output int unsigned shift,
     output bit fresh
   );
@@ -21,9 +22,18 @@ module tb_softmax;
   localparam int unsigned CycleLimit = 3000000;
   localparam int unsigned ReportLimit = 20;
   localparam int unsigned RandomJobs = 120;
-  localparam int unsigned ThroughputPages = 40;
+  localparam int unsigned RatePages = 40;
   localparam fp32_t PosInf = Fp32PosInf;
   localparam fp32_t NegInf = Fp32NegInf;
+
+  // Two probabilities a cycle at FP8 with d = 64, measured from the first to
+  // the last tile write of the job.
+  localparam real PairRateMin = 1.9;
+
+  // Cycles from the last score of a page to its tile hand-off when nothing
+  // stalls. The reader starts the page's last head pair within 3 cycles,
+  // issues 16 tokens, and the read and the exponential take 10 more.
+  localparam int unsigned LatencyBound = 32;
 
   // The largest significand that the probability step reaches is 2^22 - 2
   // (X = -1 mod 2^22). The clamp at 2^22 - 1 never acts, so coverage asks for
@@ -55,6 +65,8 @@ module tb_softmax;
     tag_t  tag;
     head_t head;
     row_t  token;
+    row_t  row_first;
+    row_t  row_last;
     logic  pair;
     logic  last;
     fp32_t score0;
@@ -67,14 +79,18 @@ module tb_softmax;
     int index;
     tag_t tag;
     int unsigned heads;
+    fmt_e fmt;
     bit dim128;
+    bit pairs;  // two heads of one token a transfer
     mark_e mark;
     int unsigned pages;
     bit partial;
     bit gaps;
-    bit throughput;
+    int rate_lane;  // -1, or 0 for d = 64 and 1 for d = 128
     ready_mode_e tile_mode;
     ready_mode_e state_mode;
+    int row_first[$];
+    int row_last[$];
     fp32_t scores[$];  // (page * NumHeads + head) * PageTokens + token
     bit [ProbBits-1:0] probs[$];
     int unsigned shift[$];  // page * NumHeads + head
@@ -135,6 +151,10 @@ module tb_softmax;
     return fp32_t'(softmax_tb_fp32(value));
   endfunction
 
+  function automatic bit is_finite(input fp32_t score);
+    return score[30:23] != 8'hFF;
+  endfunction
+
   function automatic fp32_t special_score();
     case ($urandom_range(
         3
@@ -183,13 +203,17 @@ module tb_softmax;
   int cover_deepest;
   int cover_poison;
   int cover_runmax_limit;
+  int cover_rows_outside;
+  int cover_unattended_inside;
+  int cover_single_last_head;
   int cover_backpressure;
-  int cover_reader_gate;
+  int cover_bank_wait;
+  int cover_pair_wait;
 
   // Builds a job and its expected results from the reference model, page by page.
-  function automatic job_c build_job(input int index, input int unsigned heads, input bit dim128,
-                                     input int unsigned pages, input mark_e mark,
-                                     input int forced_pattern);
+  function automatic job_c build_job(input int index, input int unsigned heads, input fmt_e fmt,
+                                     input bit dim128, input int unsigned pages, input mark_e mark,
+                                     input int forced_pattern, input bit full_rows = 1'b0);
     job_c job;
     bit empty[NumHeads];
     bit poison[NumHeads];
@@ -204,14 +228,17 @@ module tb_softmax;
     job.index = index;
     job.tag = tag_t'(index);
     job.heads = heads;
+    job.fmt = fmt;
     job.dim128 = dim128;
+    job.pairs = fmt == FMT_FP8 && !dim128;
     job.pages = pages;
     job.mark = mark;
     job.partial = 1'b0;
     job.gaps = ($urandom_range(2) == 0);
-    job.throughput = 1'b0;
+    job.rate_lane = -1;
     job.tile_mode = ready_mode_e'($urandom_range(2));
     job.state_mode = ready_mode_e'($urandom_range(2));
+    if (job.pairs && heads % 2 == 1 && heads > 1) cover_single_last_head++;
 
     for (int head = 0; head < NumHeads; head++) begin
       empty[head] = 1'b1;
@@ -238,23 +265,24 @@ module tb_softmax;
       int last;
       first = 0;
       last  = PageTokens - 1;
-      case ($urandom_range(
-          19
+      case (full_rows ? 15 : $urandom_range(
+          15
       ))
-        0, 1: begin
+        0: begin
           first = $urandom_range(PageTokens - 1);
           last  = $urandom_range(PageTokens - 1, first);
         end
-        2: begin
-          first = PageTokens;
-          last  = PageTokens - 1;
-        end
+        1: first = $urandom_range(PageTokens - 1);
+        2: last = $urandom_range(PageTokens - 1);
         default: ;
       endcase
+      if (first != 0 || last != PageTokens - 1) cover_rows_outside++;
+      job.row_first.push_back(first);
+      job.row_last.push_back(last);
 
       for (int head = 0; head < NumHeads; head++) begin
         bit [511:0] page_scores;
-        bit [ProbVectorBits-1:0] page_probs;
+        bit [ModelVectorBits-1:0] page_probs;
         int unsigned page_shift;
         bit page_fresh;
         int outlier;
@@ -280,7 +308,7 @@ module tb_softmax;
             end
             PATTERN_BOUNDARY: begin
               if (empty[head]) score = fp32_of(base[head] + spread[head] * noise);
-              else if (token == 0) score = fp32_of(real'(runmax[head]));
+              else if (token == first) score = fp32_of(real'(runmax[head]));
               else
                 score = fp32_of(
                     real'(runmax[head]) - 255.0 + real'($urandom_range(6 * 65536)) / 65536.0 - 3.0
@@ -291,6 +319,8 @@ module tb_softmax;
             PATTERN_MASKED: score = ($urandom_range(3) == 0) ? fp32_of(base[head]) : NegInf;
             default: score = fp32_of(base[head] + spread[head] * noise);
           endcase
+          // Rows outside the attended range are not sent, so the model sees
+          // minus infinity there.
           if (token < first || token > last || head >= int'(heads)) score = NegInf;
           page_scores[32*token+:32] = score;
           job.scores.push_back(score);
@@ -303,25 +333,33 @@ module tb_softmax;
           else if (page_shift != 0) cover_shift++;
           if (page_fresh && page > 0) cover_late_fresh++;
           if (runmax[head] == 32767 || runmax[head] == -32768) cover_runmax_limit++;
-          for (int token = 0; token < PageTokens; token++) begin
-            fp32_t score;
-            bit [ProbBits-1:0] prob;
-            score = page_scores[32*token+:32];
-            prob  = page_probs[ProbBits*token+:ProbBits];
-            if (prob[ProbBits-1] && score[30:23] != 8'hFF) cover_cutoff++;
-            if (!prob[ProbBits-1] && prob[ProbSigWidth-1:0] >= ProbSigWidth'(TopProbSig))
-              cover_top_prob++;
-            if (!prob[ProbBits-1] && prob[ProbBits-2-:ProbExpWidth] == '1) cover_deepest++;
-          end
         end else begin
           page_probs = '0;
-          for (int token = 0; token < PageTokens; token++)
-          page_probs[ProbBits*token+ProbBits-1] = 1'b1;
+          for (int token = 0; token < PageTokens; token++) begin
+            page_probs[ModelProbBits*token+ModelProbBits-1] = 1'b1;
+          end
           page_shift = 0;
           page_fresh = 1'b0;
         end
+
+        // The attended bit follows the score after the poison step: set for
+        // every finite score, clear for masked rows and special values.
         for (int token = 0; token < PageTokens; token++) begin
-          job.probs.push_back(page_probs[ProbBits*token+:ProbBits]);
+          fp32_t score;
+          bit [ModelProbBits-1:0] model;
+          bit attended;
+          score = page_scores[32*token+:32];
+          model = page_probs[ModelProbBits*token+:ModelProbBits];
+          attended = is_finite(score);
+          job.probs.push_back({attended, model});
+          if (head < int'(heads)) begin
+            if (attended && model[ModelProbBits-1]) cover_cutoff++;
+            if (!attended && token >= first && token <= last) cover_unattended_inside++;
+            if (!model[ModelProbBits-1] && model[ProbSigWidth-1:0] >= ProbSigWidth'(TopProbSig))
+              cover_top_prob++;
+            if (!model[ModelProbBits-1] && model[ModelProbBits-2-:ProbExpWidth] == '1)
+              cover_deepest++;
+          end
         end
         job.shift.push_back(page_shift);
         job.fresh.push_back(page_fresh);
@@ -341,17 +379,33 @@ module tb_softmax;
   // JOB LIST
   job_c jobs[$];
   transfer_t transfers[$];
-  int unsigned throughput_pages[2];
 
+  // Page, head, token order over the attended rows, with heads h and h + 1 of
+  // one token together at FP8 with d = 64. A partial page before an ABORT
+  // stops part way.
   function automatic void add_transfers(input job_c job);
     int pages_sent;
+    int step;
+    step = job.pairs ? 2 : 1;
     pages_sent = job.pages + (job.partial ? 1 : 0);
     for (int page = 0; page < pages_sent; page++) begin
-      for (int token = 0; token < PageTokens; token++) begin
-        int step;
-        step = job.dim128 ? 1 : 2;
-        if (job.partial && page == int'(job.pages) && token == PageTokens / 2) break;
-        for (int head = 0; head < int'(job.heads); head += step) begin
+      int first;
+      int last;
+      int total;
+      int cut;
+      int sent;
+      if (page < int'(job.pages)) begin
+        first = job.row_first[page];
+        last  = job.row_last[page];
+      end else begin
+        first = $urandom_range(PageTokens - 2);
+        last  = $urandom_range(PageTokens - 1, first + 1);
+      end
+      total = (last - first + 1) * ((int'(job.heads) + step - 1) / step);
+      cut   = (page < int'(job.pages)) ? total : $urandom_range(total - 1, 1);
+      sent  = 0;
+      for (int head = 0; head < int'(job.heads) && sent < cut; head += step) begin
+        for (int token = first; token <= last && sent < cut; token++) begin
           transfer_t item;
           int slot;
           slot = (page * NumHeads + head) * PageTokens + token;
@@ -359,8 +413,10 @@ module tb_softmax;
           item.tag = job.tag;
           item.head = head_t'(head);
           item.token = row_t'(token);
-          item.pair = !job.dim128 && (head + 1 < int'(job.heads));
-          item.last = (token == PageTokens - 1) && (head + step >= int'(job.heads));
+          item.row_first = row_t'(first);
+          item.row_last = row_t'(last);
+          item.pair = job.pairs && (head + 1 < int'(job.heads));
+          item.last = (token == last) && (head + step >= int'(job.heads));
           if (page < int'(job.pages)) begin
             item.score0 = job.scores[slot];
             item.score1 = item.pair ? job.scores[slot+PageTokens] : fp32_t'($urandom);
@@ -371,6 +427,7 @@ module tb_softmax;
           item.gap = (job.gaps && $urandom_range(3) == 0) ? $urandom_range(5, 1) : 0;
           item.job = job.index;
           transfers.push_back(item);
+          sent++;
         end
       end
     end
@@ -380,6 +437,8 @@ module tb_softmax;
       marker.tag = job.tag;
       marker.head = head_t'($urandom);
       marker.token = row_t'($urandom);
+      marker.row_first = row_t'($urandom);
+      marker.row_last = row_t'($urandom);
       marker.pair = 1'($urandom);
       marker.last = 1'($urandom);
       marker.score0 = fp32_t'($urandom);
@@ -395,21 +454,28 @@ module tb_softmax;
     add_transfers(job);
   endfunction
 
+  function automatic fmt_e geometry_fmt(input int geometry);
+    return (geometry / 2 == 0) ? FMT_FP8 : FMT_BF16;
+  endfunction
+
   initial begin
     job_c job;
 
-    // Every head count at both pairings, one pattern at a time
+    // Every head count in every geometry, one pattern at a time
     for (int heads = 1; heads <= NumHeads; heads++) begin
-      for (int dim128 = 0; dim128 < 2; dim128++) begin
+      for (int geometry = 0; geometry < 4; geometry++) begin
         job = build_job(
             jobs.size(),
             heads,
-            dim128[0],
+            geometry_fmt(
+                geometry
+            ),
+            geometry[0],
             $urandom_range(
                 6, 2
             ),
             MARK_END,
-            (heads * 2 + dim128) % PATTERN_COUNT
+            (heads * 4 + geometry) % PATTERN_COUNT
         );
         add_job(job);
       end
@@ -417,27 +483,43 @@ module tb_softmax;
 
     // Patterns that need many pages to show their effect
     for (int pattern = 0; pattern < PATTERN_COUNT; pattern++) begin
-      job =
-          build_job(jobs.size(), $urandom_range(NumHeads, 1), 1'($urandom), 12, MARK_END, pattern);
+      job = build_job(
+          jobs.size(),
+          $urandom_range(
+              NumHeads, 1
+          ),
+          fmt_e'($urandom_range(
+              1
+          )),
+          1'($urandom),
+          12,
+          MARK_END,
+          pattern
+      );
       add_job(job);
     end
 
-    // Empty jobs and aborts
-    job = build_job(jobs.size(), 3, 1'b0, 0, MARK_END, -1);
+    // Empty jobs and aborts, also in the middle of a page
+    job = build_job(jobs.size(), 3, FMT_FP8, 1'b0, 0, MARK_END, -1);
     add_job(job);
-    job = build_job(jobs.size(), 8, 1'b1, 0, MARK_ABORT, -1);
+    job = build_job(jobs.size(), 8, FMT_FP8, 1'b1, 0, MARK_ABORT, -1);
     add_job(job);
-    job = build_job(jobs.size(), 5, 1'b0, 3, MARK_ABORT, -1);
+    job = build_job(jobs.size(), 5, FMT_FP8, 1'b0, 3, MARK_ABORT, -1);
     add_job(job);
-    job = build_job(jobs.size(), 6, 1'b0, 2, MARK_ABORT, -1);
+    job = build_job(jobs.size(), 6, FMT_FP8, 1'b0, 2, MARK_ABORT, -1);
+    job.partial = 1'b1;
+    add_job(job);
+    job = build_job(jobs.size(), 7, FMT_BF16, 1'b1, 1, MARK_ABORT, -1);
     job.partial = 1'b1;
     add_job(job);
 
-    // Sustained rate at G = 8 with no backpressure
-    for (int dim128 = 0; dim128 < 2; dim128++) begin
-      job = build_job(jobs.size(), NumHeads, dim128[0], ThroughputPages, MARK_END, PATTERN_RANDOM);
+    // Sustained rate at G = 8 with no backpressure: two scores a cycle at
+    // FP8 with d = 64, one at d = 128
+    for (int lane = 0; lane < 2; lane++) begin
+      job = build_job(jobs.size(), NumHeads, FMT_FP8, lane[0], RatePages, MARK_END, PATTERN_RANDOM,
+                      1'b1);
       job.gaps = 1'b0;
-      job.throughput = 1'b1;
+      job.rate_lane = lane;
       job.tile_mode = READY_FAST;
       job.state_mode = READY_FAST;
       add_job(job);
@@ -449,6 +531,9 @@ module tb_softmax;
           $urandom_range(
               NumHeads, 1
           ),
+          fmt_e'($urandom_range(
+              1
+          )),
           1'($urandom),
           $urandom_range(
               10
@@ -458,6 +543,7 @@ module tb_softmax;
           ) == 0) ? MARK_ABORT : MARK_END,
           -1
       );
+      if (job.mark == MARK_ABORT && $urandom_range(1) == 0) job.partial = 1'b1;
       add_job(job);
     end
   end
@@ -486,15 +572,17 @@ module tb_softmax;
         if (gap_left > 0) begin
           gap_left--;
         end else if (transfers.size() != 0) begin
-          scores.valid  <= 1'b1;
-          scores.mark   <= transfers[0].mark;
-          scores.tag    <= transfers[0].tag;
-          scores.head   <= transfers[0].head;
-          scores.token  <= transfers[0].token;
-          scores.pair   <= transfers[0].pair;
-          scores.last   <= transfers[0].last;
-          scores.score0 <= transfers[0].score0;
-          scores.score1 <= transfers[0].score1;
+          scores.valid     <= 1'b1;
+          scores.mark      <= transfers[0].mark;
+          scores.tag       <= transfers[0].tag;
+          scores.head      <= transfers[0].head;
+          scores.token     <= transfers[0].token;
+          scores.row_first <= transfers[0].row_first;
+          scores.row_last  <= transfers[0].row_last;
+          scores.pair      <= transfers[0].pair;
+          scores.last      <= transfers[0].last;
+          scores.score0    <= transfers[0].score0;
+          scores.score1    <= transfers[0].score1;
           source_loaded = 1'b1;
         end
       end
@@ -521,7 +609,7 @@ module tb_softmax;
       desc = '0;
       desc.heads = 4'(jobs[index].heads);
       desc.dim128 = jobs[index].dim128;
-      desc.fmt = FMT_FP8;
+      desc.fmt = jobs[index].fmt;
       tile_marker_seen = 1'b0;
       state_seen = 1'b0;
       current = index;
@@ -537,28 +625,43 @@ module tb_softmax;
     all_done = 1'b1;
   end
 
-  // THROUGHPUT
+  // RATE AND LATENCY
   longint unsigned first_take[2];
   longint unsigned last_take[2];
   int unsigned data_taken[2];
+  longint unsigned first_write[2];
+  longint unsigned last_write[2];
+  int unsigned probs_written[2];
+  int unsigned rate_pages[2];
+  longint unsigned page_end_take[$];
+  longint unsigned worst_latency[2];
   longint unsigned last_handoff[2];
   longint unsigned widest_gap[2];
 
   always @(posedge clk) begin
-    if (rst_n && current >= 0 && jobs[current].throughput) begin
+    if (rst_n && current >= 0 && jobs[current].rate_lane >= 0) begin
       int lane;
-      lane = int'(jobs[current].dim128);
+      lane = jobs[current].rate_lane;
       if (scores.valid && scores.ready && scores.mark == MARK_DATA) begin
         if (data_taken[lane] == 0) first_take[lane] = cycle;
         last_take[lane] = cycle;
         data_taken[lane]++;
+        if (scores.last) page_end_take.push_back(cycle);
+      end
+      if (prob_tiles.we != '0) begin
+        if (probs_written[lane] == 0) first_write[lane] = cycle;
+        last_write[lane] = cycle;
+        probs_written[lane] += $countones(prob_tiles.we);
       end
       if (prob_tiles.valid && prob_tiles.ready && prob_tiles.mark == MARK_DATA) begin
-        if (throughput_pages[lane] >= 2 && cycle - last_handoff[lane] > widest_gap[lane]) begin
+        longint unsigned latency;
+        latency = cycle - page_end_take.pop_front();
+        if (latency > worst_latency[lane]) worst_latency[lane] = latency;
+        if (rate_pages[lane] >= 2 && cycle - last_handoff[lane] > widest_gap[lane]) begin
           widest_gap[lane] = cycle - last_handoff[lane];
         end
         last_handoff[lane] = cycle;
-        throughput_pages[lane]++;
+        rate_pages[lane]++;
       end
     end
   end
@@ -566,7 +669,9 @@ module tb_softmax;
   always @(posedge clk) begin
     if (rst_n && scores.valid && !scores.ready && scores.mark == MARK_DATA && u_dut.job_match) begin
       cover_backpressure++;
-      if (!u_dut.filled[u_dut.write_bank]) cover_reader_gate++;
+      if (!u_dut.u_intake.page_open && u_dut.u_intake.held[u_dut.u_intake.write_bank])
+        cover_bank_wait++;
+      if (u_dut.u_intake.ends_group && !u_dut.u_intake.group_room) cover_pair_wait++;
     end
   end
 
@@ -600,25 +705,39 @@ module tb_softmax;
         end
       end
     end else begin
-      if (prob_tiles.we) begin
-        int heads_written;
-        heads_written = prob_tiles.wpair ? 2 : 1;
-        if (tile_owned[prob_tiles.wbuf])
-          fail($sformatf("write into owned buffer %0d", prob_tiles.wbuf));
-        for (int offset = 0; offset < heads_written; offset++) begin
+      // Two writes of one cycle: heads h and h + 1 of one token, or tokens
+      // 2i and 2i + 1 of one head.
+      if (prob_tiles.we == 2'b11) begin
+        bit heads_of_token;
+        bit tokens_of_head;
+        heads_of_token = prob_tiles.wtoken[0] == prob_tiles.wtoken[1]
+            && int'(prob_tiles.whead[1]) == int'(prob_tiles.whead[0]) + 1;
+        tokens_of_head = prob_tiles.whead[0] == prob_tiles.whead[1] && !prob_tiles.wtoken[0][0]
+            && int'(prob_tiles.wtoken[1]) == int'(prob_tiles.wtoken[0]) + 1;
+        if (!heads_of_token && !tokens_of_head) begin
+          fail($sformatf(
+               "tile writes (%0d, %0d) and (%0d, %0d) in one cycle",
+               prob_tiles.whead[0],
+               prob_tiles.wtoken[0],
+               prob_tiles.whead[1],
+               prob_tiles.wtoken[1]
+               ));
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (prob_tiles.we[lane]) begin
           int head;
-          head = int'(prob_tiles.whead) + offset;
-          if (tile_written[prob_tiles.wbuf][head][prob_tiles.wtoken]) begin
+          int token;
+          head  = int'(prob_tiles.whead[lane]);
+          token = int'(prob_tiles.wtoken[lane]);
+          if (tile_owned[prob_tiles.wbuf])
+            fail($sformatf("write into owned buffer %0d", prob_tiles.wbuf));
+          if (tile_written[prob_tiles.wbuf][head][token]) begin
             fail($sformatf(
-                 "second write of buffer %0d head %0d token %0d",
-                 prob_tiles.wbuf,
-                 head,
-                 prob_tiles.wtoken
-                 ));
+                 "second write of buffer %0d head %0d token %0d", prob_tiles.wbuf, head, token));
           end
-          tile_written[prob_tiles.wbuf][head][prob_tiles.wtoken] = 1'b1;
-          tile_memory[prob_tiles.wbuf][head][prob_tiles.wtoken] =
-              (offset == 0) ? prob_tiles.wprob0 : prob_tiles.wprob1;
+          tile_written[prob_tiles.wbuf][head][token] = 1'b1;
+          tile_memory[prob_tiles.wbuf][head][token]  = prob_tiles.wprob[lane];
         end
       end
 
@@ -690,10 +809,26 @@ module tb_softmax;
                  "job %0d: %0d pages before the marker, expected %0d", current, tile_page, job.pages
                  ));
           end
+          // Writes of an aborted partial page are left in the buffer.
+          for (int buffer = 0; buffer < 2; buffer++) begin
+            for (int head = 0; head < NumHeads; head++) begin
+              for (int token = 0; token < PageTokens; token++) begin
+                if (tile_written[buffer][head][token] && !job.partial) begin
+                  fail($sformatf("job %0d: write of no page", current));
+                end
+                tile_written[buffer][head][token] = 1'b0;
+              end
+            end
+          end
           tile_page = 0;
           tile_marker_seen = 1'b1;
         end
-        tile_delay <= ready_delay(job.tile_mode);
+        // The delay after a marker belongs to the next job's first tile.
+        if (prob_tiles.mark != MARK_DATA && current + 1 < jobs.size()) begin
+          tile_delay <= ready_delay(jobs[current+1].tile_mode);
+        end else begin
+          tile_delay <= ready_delay(job.tile_mode);
+        end
       end else if (prob_tiles.valid && tile_delay > 0) begin
         tile_delay <= tile_delay - 1;
       end
@@ -801,16 +936,27 @@ module tb_softmax;
     for (int lane = 0; lane < 2; lane++) begin
       int unsigned transfers_per_page;
       longint unsigned span;
+      longint unsigned write_span;
+      real rate;
       transfers_per_page = (lane == 0) ? NumHeads / 2 * PageTokens : NumHeads * PageTokens;
       span = last_take[lane] - first_take[lane] + 1;
-      $display("G = 8, d = %0d: %0d transfers in %0d cycles, %0d pages, widest hand-off gap %0d",
-               (lane == 0) ? 64 : 128, data_taken[lane], span, throughput_pages[lane],
-               widest_gap[lane]);
-      if (data_taken[lane] != ThroughputPages * transfers_per_page)
-        fail("throughput job incomplete");
+      write_span = last_write[lane] - first_write[lane] + 1;
+      rate = real'(probs_written[lane]) / real'(write_span);
+      $display("FP8, G = 8, d = %0d: %0d transfers in %0d cycles, %0d pages",
+               (lane == 0) ? 64 : 128, data_taken[lane], span, rate_pages[lane]);
+      $display("  %0d probabilities in %0d cycles (%0.3f a cycle)", probs_written[lane],
+               write_span, rate);
+      $display("  widest hand-off gap %0d, worst latency from last score to hand-off %0d",
+               widest_gap[lane], worst_latency[lane]);
+      if (data_taken[lane] != RatePages * transfers_per_page) fail("rate job incomplete");
+      if (probs_written[lane] != RatePages * NumHeads * PageTokens)
+        fail("rate job probability count");
       if (span != longint'(data_taken[lane])) fail("score intake stalled at G = 8");
       if (widest_gap[lane] > longint'(transfers_per_page))
         fail("page hand-off slower than the score rate");
+      if (worst_latency[lane] > longint'(LatencyBound))
+        fail($sformatf("page latency %0d above %0d", worst_latency[lane], LatencyBound));
+      if (lane == 0 && rate < PairRateMin) fail("below two probabilities a cycle");
     end
     if (pages_checked == 0 || probs_checked == 0 || heads_checked == 0 || table_checked != 64) begin
       fail("nothing was checked");
@@ -818,13 +964,17 @@ module tb_softmax;
     require_coverage("shifts 1 to 510", cover_shift);
     require_coverage("shift limit 511", cover_shift_limit);
     require_coverage("fresh after masked pages", cover_late_fresh);
-    require_coverage("live scores below the cutoff", cover_cutoff);
+    require_coverage("attended below the cutoff", cover_cutoff);
     require_coverage("largest probabilities", cover_top_prob);
     require_coverage("probabilities at 2^-276", cover_deepest);
     require_coverage("poisoned heads", cover_poison);
     require_coverage("running maximum at its limit", cover_runmax_limit);
+    require_coverage("rows outside the range", cover_rows_outside);
+    require_coverage("unattended rows inside", cover_unattended_inside);
+    require_coverage("single last head of a pair", cover_single_last_head);
     require_coverage("score backpressure cycles", cover_backpressure);
-    require_coverage("waits for the reader", cover_reader_gate);
+    require_coverage("waits for a page buffer bank", cover_bank_wait);
+    require_coverage("waits for the reader", cover_pair_wait);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
