@@ -1,6 +1,7 @@
 // FP32 multiplier with subnormal support and one RNE rounding.
 module rpa_fp32_mul
   import rpa_pkg::*;
+  import rpa_fp32_pkg::*;
 (
     input  logic  clk,
     input  logic  rst_n,
@@ -11,120 +12,83 @@ module rpa_fp32_mul
     output fp32_t result
 );
 
-  localparam int unsigned SigBits = 24;
-  localparam int unsigned FracBits = SigBits - 1;
-  localparam int unsigned FieldBits = 8;
-  localparam int unsigned HalfBits = SigBits / 2;
-  localparam int unsigned ProductBits = 2 * SigBits;
-  localparam int unsigned PartialBits = SigBits + HalfBits;
-  localparam int unsigned ExpWidth = 11;
-  localparam int unsigned FieldMax = (1 << FieldBits) - 1;
-
-  // Exponent of the significand LSB is field - 150, with field 0 read as 1.
-  localparam int LsbBias = 150;
-
-  typedef logic signed [ExpWidth-1:0] exp_t;
-
   typedef struct packed {
-    logic               sign;
-    logic [SigBits-1:0] sig;
-    exp_t               exponent;
-    logic               nan;
+    logic sign;
+    logic nan;
     logic infinite;
-    logic               zero;
-  } operand_t;
+    logic zero;
+  } flags_t;
 
-  typedef struct packed {
-    logic                   sign;
-    logic                   nan;
-    logic infinite;
-    exp_t                   exponent;
-    logic [PartialBits-1:0] low;
-    logic [PartialBits-1:0] high;
-  } partial_t;
-
-  typedef struct packed {
-    logic                   sign;
-    logic                   nan;
-    logic infinite;
-    exp_t                   exponent;
-    logic [ProductBits-1:0] product;
-  } product_t;
-
-  function automatic operand_t unpack(input fp32_t value);
-    operand_t operand;
-    logic [FieldBits-1:0] field;
-    logic [FracBits-1:0] frac;
-    field = value[30:FracBits];
-    frac = value[FracBits-1:0];
-    operand.sign = value[31];
-    operand.sig = {field != '0, frac};
-    operand.exponent = exp_t'((field == '0) ? 1 : int'(field)) - exp_t'(LsbBias);
-    operand.nan = (field == FieldBits'(FieldMax)) && (frac != '0);
-    operand.infinite = (field == FieldBits'(FieldMax)) && (frac == '0);
-    operand.zero = (field == '0) && (frac == '0);
-    return operand;
-  endfunction
-
-  operand_t op_a;
-  operand_t op_b;
-  partial_t partial_d;
-  partial_t partial_q;
-  product_t product_d;
-  product_t product_q;
-  fp32_t rounded;
+  fp32_operand_t op_a;
+  fp32_operand_t op_b;
+  logic [Fp32SigBits-1:0][ProductBits-1:0] partials;
+  logic [ProductBits-1:0] tree_sum;
+  logic [ProductBits-1:0] tree_carry;
+  flags_t flags_d;
+  fp32_exp_t exponent_d;
+  fp32_exp_t exponent_q;
+  logic [ProductBits-1:0] sum_q;
+  logic [ProductBits-1:0] carry_q;
+  flags_t flags_q1;
+  fp32_aligned_t aligned_d;
+  fp32_aligned_t aligned_q;
+  flags_t flags_q2;
   fp32_t result_d;
   logic [1:0] valid_q;
 
-  // STAGE 1: UNPACK AND HALF PRODUCTS
-  assign op_a = unpack(a);
-  assign op_b = unpack(b);
+  // STAGE 1: UNPACK AND CARRY-SAVE PRODUCT
+  assign op_a = fp32_unpack(a);
+  assign op_b = fp32_unpack(b);
 
   always_comb begin
-    partial_d.sign = op_a.sign ^ op_b.sign;
-    partial_d.nan = op_a.nan || op_b.nan || (op_a.infinite && op_b.zero)
-        || (op_b.infinite && op_a.zero);
-    partial_d.infinite = op_a.infinite || op_b.infinite;
-    partial_d.exponent = op_a.exponent + op_b.exponent;
-    partial_d.low = op_a.sig * op_b.sig[HalfBits-1:0];
-    partial_d.high = op_a.sig * op_b.sig[SigBits-1:HalfBits];
+    for (int row = 0; row < Fp32SigBits; row++) begin
+      partials[row] = op_b.sig[row] ? (ProductBits'(op_a.sig) << row) : '0;
+    end
+  end
+
+  rpa_csa_tree #(
+      .Rows (Fp32SigBits),
+      .Width(ProductBits)
+  ) u_tree (
+      .rows (partials),
+      .sum  (tree_sum),
+      .carry(tree_carry)
+  );
+
+  assign exponent_d = op_a.exponent + op_b.exponent;
+
+  always_comb begin
+    flags_d.sign = op_a.sign ^ op_b.sign;
+    flags_d.nan = op_a.nan || op_b.nan || (op_a.infinite && op_b.zero) || (op_b.infinite && op_a.zero);
+    flags_d.infinite = op_a.infinite || op_b.infinite;
+    flags_d.zero = op_a.zero || op_b.zero;
   end
 
   always_ff @(posedge clk) begin
-    partial_q <= partial_d;
+    sum_q      <= tree_sum;
+    carry_q    <= tree_carry;
+    exponent_q <= exponent_d;
+    flags_q1   <= flags_d;
   end
 
-  // STAGE 2: COMBINE HALVES
-  always_comb begin
-    product_d.sign = partial_q.sign;
-    product_d.nan = partial_q.nan;
-    product_d.infinite = partial_q.infinite;
-    product_d.exponent = partial_q.exponent;
-    product_d.product = {partial_q.high, HalfBits'(0)} + ProductBits'(partial_q.low);
-  end
+  // STAGE 2: CARRY-PROPAGATE ADD AND ALIGNMENT
+  assign aligned_d = align_product(sum_q + carry_q, exponent_q);
 
   always_ff @(posedge clk) begin
-    product_q <= product_d;
+    aligned_q <= aligned_d;
+    flags_q2  <= flags_q1;
   end
 
   // STAGE 3: ROUND AND SPECIALS
-  rpa_fp32_round #(
-      .MagWidth(ProductBits),
-      .ExpWidth(ExpWidth)
-  ) u_round (
-      .sign     (product_q.sign),
-      .magnitude(product_q.product),
-      .exponent (product_q.exponent),
-      .result   (rounded)
-  );
-
   always_comb begin
-    if (product_q.nan) begin
+    if (flags_q2.nan) begin
       result_d = Fp32QuietNan;
-    end else if (product_q.infinite) begin
-      result_d = {product_q.sign, Fp32PosInf[30:0]};
+    end else if (flags_q2.infinite) begin
+      result_d = {flags_q2.sign, Fp32PosInf[30:0]};
+    end else if (flags_q2.zero) begin
+      result_d = Fp32PosZero;
     end else begin
-      result_d = rounded;
+      result_d = round_aligned(flags_q2.sign, aligned_q, 1'b0);
     end
   end
 

@@ -1,6 +1,7 @@
 // Adds two FP32 values scaled by powers of two and rounds the exact sum once.
 module rpa_fp32_scale_add
   import rpa_pkg::*;
+  import rpa_fp32_pkg::*;
 (
     input  logic   clk,
     input  logic   rst_n,
@@ -13,13 +14,8 @@ module rpa_fp32_scale_add
     output fp32_t  result
 );
 
-  localparam int unsigned SigBits = 24;
-  localparam int unsigned FracBits = SigBits - 1;
-  localparam int unsigned FieldBits = 8;
-  localparam int unsigned FieldMax = (1 << FieldBits) - 1;
-  localparam int unsigned CountWidth = $clog2(SigBits + 1);
+  localparam int unsigned SigBits = Fp32SigBits;
   localparam int unsigned ExpWidth = 12;
-  localparam int LsbBias = 150;
 
   // Two bits below the larger operand's LSB are kept exactly and a third
   // collects every lower bit of the smaller operand as a sticky bit.
@@ -50,26 +46,17 @@ module rpa_fp32_scale_add
     logic               infinite_sign;
   } sum_t;
 
-  function automatic operand_t unpack(input fp32_t value, input shift_t scale);
+  // Scaling by 2^-scale only moves the exponent of the unpacked operand.
+  function automatic operand_t scaled(input fp32_t value, input shift_t scale);
+    fp32_operand_t unpacked;
     operand_t operand;
-    logic [FieldBits-1:0] field;
-    logic [FracBits-1:0] frac;
-    logic [SigBits-1:0] sig;
-    logic [CountWidth-1:0] leading_zeros;
-    field = value[30:FracBits];
-    frac = value[FracBits-1:0];
-    sig = {field != '0, frac};
-    leading_zeros = '0;
-    for (int bit_index = 0; bit_index < SigBits; bit_index++) begin
-      if (sig[bit_index]) leading_zeros = CountWidth'(SigBits - 1 - bit_index);
-    end
-    operand.sign = value[31];
-    operand.sig = sig << leading_zeros;
-    operand.exponent = exp_t'((field == '0) ? 1 : int'(field)) - exp_t'(LsbBias) - exp_t'(scale)
-        - exp_t'(leading_zeros);
-    operand.nan = (field == FieldBits'(FieldMax)) && (frac != '0);
-    operand.infinite = (field == FieldBits'(FieldMax)) && (frac == '0);
-    operand.zero = (field == '0) && (frac == '0);
+    unpacked = fp32_unpack(value);
+    operand.sign = unpacked.sign;
+    operand.sig = unpacked.sig;
+    operand.exponent = exp_t'(unpacked.exponent) - exp_t'(scale);
+    operand.nan = unpacked.nan;
+    operand.infinite = unpacked.infinite;
+    operand.zero = unpacked.zero;
     return operand;
   endfunction
 
@@ -100,8 +87,8 @@ module rpa_fp32_scale_add
   logic [1:0] valid_q;
 
   // STAGE 1: UNPACK AND NORMALIZE
-  assign op_a_d = unpack(a, ka);
-  assign op_b_d = unpack(b, kb);
+  assign op_a_d = scaled(a, ka);
+  assign op_b_d = scaled(b, kb);
 
   always_ff @(posedge clk) begin
     op_a_q <= op_a_d;

@@ -31,7 +31,11 @@ module rpa_merge_wb
     input  logic [          1:0] bresp
 );
 
-  localparam int unsigned CountWidth = $clog2(MaxPartials + 1);
+  localparam int unsigned Slots = 16;
+  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned StoreRows = 2 * MaxPartials;
+  localparam int unsigned StoreAddrWidth = $clog2(StoreRows);
+  localparam int unsigned StoreMacroDepth = 64;
   localparam int unsigned BeatCountWidth = 8;
   localparam int unsigned HeaderBeats = 8;
   localparam int unsigned MagnitudeWidth = RunMaxWidth;
@@ -41,7 +45,6 @@ module rpa_merge_wb
   typedef enum logic [2:0] {
     WB_IDLE,
     WB_COLLECT,
-    WB_SETTLE,
     WB_OUTPUT,
     WB_REPORT,
     WB_RELEASE
@@ -64,69 +67,110 @@ module rpa_merge_wb
 
   wb_state_e state;
 
-  // JOB FIELDS
+  // JOB
+  logic job_start;
+  logic collect;
   op_e job_op;
-  logic [3:0] job_heads;
-  logic job_dim128;
-  fp32_t job_v_scale;
-  addr_t job_out_addr;
-  logic [CountWidth-1:0] job_part_count;
+  logic merge_phase;
   logic job_merge;
   logic job_partial;
+  logic [3:0] job_heads;
+  logic job_dim128;
   logic [NumHeads-1:0] head_used;
   logic [BeatCountWidth-1:0] job_beats;
 
   // END EVENTS
-  logic head_taken;
+  logic head_seen;
   logic head_abort;
   logic acc_taken;
   logic acc_abort;
-  logic events_done;
-  logic aborted;
-  runmax_t [NumHeads-1:0] head_runmax;
-  fp32_t [NumHeads-1:0] head_sum;
-  logic [NumHeads-1:0] head_empty;
-  logic [NumHeads-1:0] head_poison;
-  logic job_start;
-  logic collect;
-
-  // MERGE
   logic marker_seen;
   logic marker_abort;
+  logic events_done;
+  logic aborted;
+
+  // MERGE
+  logic totals_done;
   logic merged;
   logic merge_quiet;
   logic [NumHeads-1:0] merge_poison;
   logic [NumHeads-1:0] merge_live;
-  fp32_t [NumHeads-1:0] merge_total;
+  logic merge_we;
+  logic [StoreAddrWidth-1:0] merge_waddr;
+  logic merge_re;
+  logic [StoreAddrWidth-1:0] merge_raddr;
+  logic total_valid;
+  head_t total_head;
+  fp32_t total_value;
 
-  // HEAD RESULTS
+  // HEADS
+  fp32_t [NumHeads-1:0] head_sums;
   logic [NumHeads-1:0] nan_heads;
   logic [NumHeads-1:0] zero_heads;
-  fp32_t [NumHeads-1:0] head_denominator;
-  fp32_t [NumHeads-1:0] header_m;
-  fp32_t [NumHeads-1:0] header_l;
-  logic weight_start;
-  logic weight_started;
-  logic weight_idle;
-  fp32_t [NumHeads-1:0] weight;
+  logic [NumHeads-1:0] need;
+  fp32_t [NumHeads-1:0] head_value;  // merged sum, then weight
   logic [NumHeads-1:0] weight_ready;
+  logic weight_started;
+  logic weight_start;
+  logic weight_write;
+  head_t weight_head;
+  fp32_t weight_value;
+  logic op_valid;
+  logic op_ready;
+  head_t op_head;
+  fp32_t op_value;
+  logic result_valid;
+  head_t result_head;
+  fp32_t result_value;
 
   // OUTPUT
-  logic output_start;
-  logic output_quiet;
+  logic header_enable;
+  logic header_done;
+  logic [3:0] header_index;
+  fp32_t header_word;
+  logic body_start;
   logic stream_nan;
-  logic beat_valid;
-  logic beat_ready;
-  data_t beat_data;
+  logic stream_we;
+  logic [SlotWidth-1:0] stream_slot;
+  data_t stream_wdata;
+  data_t stream_wmask;
+  logic beat_done;
+  logic beat_free;
+  logic axi_re;
+  logic [SlotWidth-1:0] axi_raddr;
   logic write_complete;
   logic write_error;
 
+  // STORE
+  logic store_we;
+  logic [StoreAddrWidth-1:0] store_waddr;
+  data_t store_wdata;
+  data_t store_wmask;
+  logic store_re;
+  logic [StoreAddrWidth-1:0] store_raddr;
+  data_t store_rdata;
+
   // JOB CONTROL
+  // The descriptor is held steady while the job is active, so its fields are
+  // used as they are. The operation alone is registered, because it selects the
+  // store ports and fans out to every bit of them.
   assign job_start = (state == WB_IDLE) && compute_job.active;
   assign collect = (state == WB_COLLECT);
-  assign events_done = head_taken && acc_taken && marker_seen;
+  assign job_merge = (job_op == OP_MERGE);
+  assign job_partial = (job_op == OP_ATTN_PARTIAL);
+
+  always_ff @(posedge clk) begin
+    if (job_start) job_op <= compute_job.desc.op;
+  end
+
+  assign job_heads = compute_job.desc.heads;
+  assign job_dim128 = compute_job.desc.dim128;
+  assign head_used = NumHeads'((1 << job_heads) - 1);
+
+  assign events_done = head_seen && acc_taken && marker_seen;
   assign aborted = head_abort || acc_abort || marker_abort;
-  assign output_quiet = merge_quiet && weight_idle && !acc.busy;
+  assign body_start = collect && events_done && !aborted && (!job_merge || merged) && !acc.busy
+      && (!job_partial || header_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,17 +185,13 @@ module rpa_merge_wb
           if (compute_job.active) state <= WB_COLLECT;
         end
         WB_COLLECT: begin
-          if (events_done && aborted && output_quiet) begin
+          if (events_done && aborted && merge_quiet && !acc.busy) begin
             state <= WB_REPORT;
             compute_job.done_err <= ERR_READ;
             compute_job.done_nan <= 1'b0;
-          end else if (events_done && !aborted && (!job_merge || merged)) begin
-            state <= WB_SETTLE;
+          end else if (body_start) begin
+            state <= WB_OUTPUT;
           end
-        end
-        // One cycle lets the busy flag follow the last merge add before rows are read.
-        WB_SETTLE: begin
-          if (!acc.busy) state <= WB_OUTPUT;
         end
         WB_OUTPUT: begin
           if (write_complete) begin
@@ -172,49 +212,21 @@ module rpa_merge_wb
     end
   end
 
-  // DESCRIPTOR FIELDS
-  always_ff @(posedge clk) begin
-    if (job_start) begin
-      job_op         <= compute_job.desc.op;
-      job_heads      <= compute_job.desc.heads;
-      job_dim128     <= compute_job.desc.dim128;
-      job_v_scale    <= compute_job.desc.v_scale;
-      job_out_addr   <= compute_job.desc.out_addr;
-      job_part_count <= compute_job.desc.part_count;
-    end
-  end
-
-  assign job_merge   = (job_op == OP_MERGE);
-  assign job_partial = (job_op == OP_ATTN_PARTIAL);
-  assign head_used   = NumHeads'((1 << job_heads) - 1);
-
   // Output size in beats: 8 + G d / 8 for a partial record, G d / 16 otherwise
   always_comb begin
     job_beats = BeatCountWidth'({job_heads, 2'b00}) << job_dim128;
     if (job_partial) job_beats = (job_beats << 1) + BeatCountWidth'(HeaderBeats);
   end
 
-  // HEAD STATE EVENT
-  assign head_state.ready = collect && !head_taken && (head_state.tag == compute_job.tag);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || job_start) begin
-      head_taken <= 1'b0;
-      head_abort <= 1'b0;
-    end else if (head_state.valid && head_state.ready) begin
-      head_taken <= 1'b1;
-      head_abort <= (head_state.mark == MARK_ABORT);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_state.valid && head_state.ready) begin
-      head_runmax <= head_state.runmax;
-      head_sum    <= head_state.sum;
-      head_empty  <= head_state.empty;
-      head_poison <= head_state.poison;
-    end
-  end
+  // HEAD STATE
+  // The head state stays on its link until the job reports, and its fields are
+  // read from there. Taking it only at the end saves a copy and costs nothing,
+  // because the softmax has no other job to start before this one is done.
+  assign head_seen = (state != WB_IDLE) && (state != WB_RELEASE) && head_state.valid
+      && (head_state.tag == compute_job.tag);
+  assign head_abort = head_seen && (head_state.mark == MARK_ABORT);
+  assign head_sums = head_state.sum;
+  assign head_state.ready = (state == WB_REPORT) && head_seen;
 
   // ACCUMULATOR END EVENT
   assign acc.eready = collect && !acc_taken && (acc.etag == compute_job.tag);
@@ -239,7 +251,7 @@ module rpa_merge_wb
       .merge_job   (job_merge),
       .heads       (job_heads),
       .dim128      (job_dim128),
-      .part_count  (job_part_count),
+      .part_count  (compute_job.desc.part_count),
       .discard     (head_abort || acc_abort),
       .partial_in  (partial_in),
       .add_valid   (acc.avalid),
@@ -248,52 +260,53 @@ module rpa_merge_wb
       .add_data    (acc.adata),
       .add_shift   (acc.ashift),
       .add_fresh   (acc.afresh),
+      .store_we    (merge_we),
+      .store_waddr (merge_waddr),
+      .store_re    (merge_re),
+      .store_raddr (merge_raddr),
+      .store_rdata (store_rdata),
+      .total       (head_value),
+      .total_valid (total_valid),
+      .total_head  (total_head),
+      .total_value (total_value),
       .marker_seen (marker_seen),
       .marker_abort(marker_abort),
+      .totals_done (totals_done),
       .merged      (merged),
       .quiet       (merge_quiet),
       .poison      (merge_poison),
-      .live        (merge_live),
-      .total       (merge_total)
+      .live        (merge_live)
   );
 
   // HEAD RESULTS
   // A poisoned head reads NaN even when it is also empty.
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int head = 0; head < NumHeads; head++) begin
       if (job_merge) begin
-        nan_heads[head] <= merge_poison[head];
-        zero_heads[head] <= !merge_live[head];
-        head_denominator[head] <= merge_total[head];
+        nan_heads[head]  = merge_poison[head];
+        zero_heads[head] = !merge_live[head];
       end else begin
-        nan_heads[head] <= head_used[head] && head_poison[head];
-        zero_heads[head] <= head_empty[head] || (!job_partial && head_sum[head] == Fp32PosZero);
-        head_denominator[head] <= head_sum[head];
-      end
-
-      if (!head_used[head] || (head_empty[head] && !head_poison[head])) begin
-        header_m[head] <= Fp32NegInf;
-        header_l[head] <= Fp32PosZero;
-      end else if (head_poison[head]) begin
-        header_m[head] <= Fp32QuietNan;
-        header_l[head] <= Fp32QuietNan;
-      end else begin
-        header_m[head] <= fp32_from_runmax(head_runmax[head]);
-        header_l[head] <= head_sum[head];
+        nan_heads[head] = head_used[head] && head_state.poison[head];
+        zero_heads[head] = head_state.empty[head]
+            || (!job_partial && head_sums[head] == Fp32PosZero);
       end
     end
   end
 
+  assign need = head_used & ~nan_heads & ~zero_heads;
+
   // WEIGHTS
-  // Start the weights one cycle after their inputs are final, because the
-  // head results above are registered.
+  // Reciprocals start as soon as the sums are known: with the head state for
+  // attention, and once the merged sums are final for a merge, while the last
+  // bodies are still being added.
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
       weight_started <= 1'b0;
       weight_start   <= 1'b0;
     end else begin
       weight_start <= 1'b0;
-      if (!weight_started && !job_partial && !aborted && (job_merge ? merged : head_taken)) begin
+      if (!weight_started && !job_partial && !aborted
+          && (job_merge ? totals_done : head_seen)) begin
         weight_started <= 1'b1;
         weight_start   <= 1'b1;
       end
@@ -301,57 +314,148 @@ module rpa_merge_wb
   end
 
   rpa_wb_weight u_weight (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clear (job_start),
-      .start (weight_start),
-      .need  (head_used & ~nan_heads & ~zero_heads),
-      .sum   (head_denominator),
-      .scaled(!job_merge),
-      .scale (job_v_scale),
-      .weight(weight),
-      .ready (weight_ready),
-      .idle  (weight_idle)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (job_start),
+      .start      (weight_start),
+      .scaled     (!job_merge),
+      .need       (need),
+      .sum        (job_merge ? head_value : head_sums),
+      .write_valid(weight_write),
+      .write_head (weight_head),
+      .write_value(weight_value),
+      .op_valid   (op_valid),
+      .op_ready   (op_ready),
+      .op_head    (op_head),
+      .op_value   (op_value)
   );
 
-  // OUTPUT STREAM
-  assign output_start = (state == WB_SETTLE) && !acc.busy;
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      weight_ready <= '0;
+    end else begin
+      if (weight_start) weight_ready <= ~need;
+      if (weight_write) weight_ready[weight_head] <= 1'b1;
+      if (result_valid) weight_ready[result_head] <= 1'b1;
+    end
+  end
 
-  rpa_wb_stream u_stream (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (output_start),
-      .partial     (job_partial),
-      .heads       (job_heads),
-      .dim128      (job_dim128),
-      .nan_heads   (nan_heads),
-      .zero_heads  (zero_heads),
-      .weight      (weight),
-      .weight_ready(weight_ready),
-      .v_scale     (job_v_scale),
-      .header_m    (header_m),
-      .header_l    (header_l),
-      .nan_seen    (stream_nan),
-      .acc_ren     (acc.ren),
-      .acc_raddr   (acc.raddr),
-      .acc_rdata   (acc.rdata),
-      .out_valid   (beat_valid),
-      .out_ready   (beat_ready),
-      .out_data    (beat_data)
+  always_ff @(posedge clk) begin
+    if (total_valid) head_value[total_head] <= total_value;
+    if (weight_write) head_value[weight_head] <= weight_value;
+    if (result_valid) head_value[result_head] <= result_value;
+  end
+
+  // PARTIAL HEADER
+  always_comb begin
+    head_t head;
+    logic  blank;
+    head  = head_t'(header_index);
+    blank = !head_used[head] || (head_state.empty[head] && !head_state.poison[head]);
+    if (blank) begin
+      header_word = header_index[HeadWidth] ? Fp32PosZero : Fp32NegInf;
+    end else if (head_state.poison[head]) begin
+      header_word = Fp32QuietNan;
+    end else begin
+      header_word = header_index[HeadWidth] ? head_sums[head] :
+          fp32_from_runmax(head_state.runmax[head]);
+    end
+  end
+
+  // The enable is registered so that the store writes of the header do not wait
+  // on the head state link.
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      header_enable <= 1'b0;
+    end else begin
+      header_enable <= job_partial && collect && head_seen && !head_abort;
+    end
+  end
+
+  // OUTPUT STREAM
+  rpa_wb_stream #(
+      .Slots(Slots)
+  ) u_stream (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (job_start),
+      .partial      (job_partial),
+      .heads        (job_heads),
+      .dim128       (job_dim128),
+      .v_scale      (compute_job.desc.v_scale),
+      .header_enable(header_enable),
+      .header_done  (header_done),
+      .body_start   (body_start),
+      .nan_heads    (nan_heads),
+      .zero_heads   (zero_heads),
+      .weight       (head_value),
+      .weight_ready (weight_ready),
+      .nan_seen     (stream_nan),
+      .header_index (header_index),
+      .header_word  (header_word),
+      .op_valid     (op_valid),
+      .op_ready     (op_ready),
+      .op_head      (op_head),
+      .op_value     (op_value),
+      .result_valid (result_valid),
+      .result_head  (result_head),
+      .result_value (result_value),
+      .acc_ren      (acc.ren),
+      .acc_raddr    (acc.raddr),
+      .acc_rdata    (acc.rdata),
+      .store_we     (stream_we),
+      .store_slot   (stream_slot),
+      .store_wdata  (stream_wdata),
+      .store_wmask  (stream_wmask),
+      .beat_done    (beat_done),
+      .beat_free    (beat_free)
+  );
+
+  // RECORD AND BEAT STORE
+  // Record headers live here while a merge collects its inputs and output beats
+  // afterwards, so one store serves both.
+  assign merge_phase = job_merge && collect;
+  // The store enables are gated with rst_n because state is random during the
+  // first reset cycle.
+  assign store_we = (merge_we || stream_we) && rst_n;
+  assign store_waddr = merge_phase ? merge_waddr : StoreAddrWidth'(stream_slot);
+  assign store_wdata = merge_phase ? partial_in.data : stream_wdata;
+  assign store_wmask = merge_phase ? '1 : stream_wmask;
+  assign store_re = (merge_re || axi_re) && rst_n;
+  assign store_raddr = merge_phase ? merge_raddr : StoreAddrWidth'(axi_raddr);
+
+  rpa_ram_1r1w #(
+      .Depth     (StoreRows),
+      .Width     (DataWidth),
+      .MacroDepth(StoreMacroDepth)
+  ) u_store (
+      .clk  (clk),
+      .we   (store_we),
+      .waddr(store_waddr),
+      .wdata(store_wdata),
+      .wmask(store_wmask),
+      .re   (store_re),
+      .raddr(store_raddr),
+      .rdata(store_rdata)
   );
 
   // AXI WRITE PORT
-  rpa_wb_axi u_axi (
+  rpa_wb_axi #(
+      .Slots(Slots)
+  ) u_axi (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (output_start),
-      .base       (job_out_addr),
+      .clear      (job_start),
+      .start      (body_start),
+      .base       (compute_job.desc.out_addr),
       .beats      (job_beats),
       .complete   (write_complete),
       .write_error(write_error),
-      .in_valid   (beat_valid),
-      .in_ready   (beat_ready),
-      .in_data    (beat_data),
+      .beat_done  (beat_done),
+      .beat_free  (beat_free),
+      .store_re   (axi_re),
+      .store_raddr(axi_raddr),
+      .store_rdata(store_rdata),
       .awvalid    (awvalid),
       .awready    (awready),
       .awid       (awid),

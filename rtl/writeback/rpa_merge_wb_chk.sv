@@ -47,10 +47,27 @@ module rpa_merge_wb_chk
     input logic [          1:0] bresp,
 
     // INTERNAL
-    input logic beat_push,
-    input logic beat_room,
-    input logic header_push,
-    input logic row_push
+    input logic in_report,
+    input logic merge_store_we,
+    input logic stream_store_we,
+    input logic merge_store_re,
+    input logic axi_store_re,
+    input logic header_write,
+    input logic body_write,
+    input logic [4:0] free_slots,
+    input logic reserve,
+    input logic [4:0] available,
+    input logic body_issue,
+    input logic issue_weight_ready,
+    input logic result_late,
+    input logic merge_add_hold,
+    input logic sum_request,
+    input logic [ScaleAddLatency-1:0] sum_flight,
+    input head_t [ScaleAddLatency-1:0] sum_flight_head,
+    input head_t sum_head,
+    input logic job_start,
+    input logic op_valid,
+    input logic op_ready
 );
 
   localparam int unsigned TrackDepth = 8;
@@ -255,12 +272,59 @@ module rpa_merge_wb_chk
   read_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n) acc_ren |-> !acc_busy && !add_valid);
 
-  // BEAT QUEUE
-  push_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room);
+  // HEAD STATE
+  head_taken_at_report :
+  assert property (@(posedge clk) disable iff (!rst_n) head_ready |-> in_report);
 
-  one_push_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(header_push && row_push));
+  // RECORD AND BEAT STORE
+  one_store_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(merge_store_we && stream_store_we));
+
+  one_store_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(merge_store_re && axi_store_re));
+
+  one_stream_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(header_write && body_write));
+
+  // BEAT CREDITS
+  credit_for_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve |-> free_slots != '0);
+
+  credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) free_slots <= 5'd16);
+
+  store_beats_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) available <= 5'd16);
+
+  // WEIGHTS
+  rows_after_weight :
+  assert property (@(posedge clk) disable iff (!rst_n) body_issue |-> issue_weight_ready);
+
+  one_result_per_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !result_late);
+
+  // A new job clears an offered weight product of the previous one.
+  weight_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && !op_ready && !job_start |=> op_valid);
+
+  // MERGED SUMS
+  // A merged sum reads the total that the previous sum of its head writes.
+  logic sum_hazard;
+
+  always_comb begin
+    sum_hazard = 1'b0;
+    for (int stage = 0; stage < ScaleAddLatency; stage++) begin
+      sum_hazard |= sum_flight[stage] && (sum_flight_head[stage] == sum_head);
+    end
+  end
+
+  sum_after_previous_total :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_request |-> !sum_hazard);
+
+  // ACCUMULATOR ADDS
+  add_held_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_add_hold |-> add_valid);
 
 endmodule
 
@@ -309,8 +373,25 @@ bind rpa_merge_wb rpa_merge_wb_chk u_merge_wb_chk (
     .bready(bready),
     .bid(bid),
     .bresp(bresp),
-    .beat_push(u_stream.push),
-    .beat_room(u_stream.unused_fifo_ready),
-    .header_push(u_stream.header_push),
-    .row_push(u_stream.round_valid || (&u_stream.mul_valid))
+    .in_report(state == WB_REPORT),
+    .merge_store_we(merge_we),
+    .stream_store_we(stream_we),
+    .merge_store_re(merge_re),
+    .axi_store_re(axi_re),
+    .header_write(u_stream.header_write),
+    .body_write(u_stream.body_write),
+    .free_slots(u_stream.free_slots),
+    .reserve(u_stream.reserve),
+    .available(u_axi.available),
+    .body_issue(u_stream.body_issue),
+    .issue_weight_ready(u_stream.partial || u_stream.weight_ready[u_stream.row_head]),
+    .result_late(result_valid && weight_ready[result_head]),
+    .merge_add_hold(u_merge.add_hold),
+    .sum_request(u_merge.sum_request),
+    .sum_flight(u_merge.sum_flight),
+    .sum_flight_head(u_merge.sum_head_pipe),
+    .sum_head(u_merge.next_head),
+    .job_start(job_start),
+    .op_valid(op_valid),
+    .op_ready(op_ready)
 );

@@ -1,12 +1,14 @@
-// AXI4 write master that splits one job output into bursts ending at 256-byte boundaries.
+// AXI4 write master that sends the beats of one job output from the beat store in bursts ending at 256-byte boundaries.
 module rpa_wb_axi
   import rpa_pkg::*;
 #(
-    localparam int unsigned BeatCountWidth = 8,
-    localparam int unsigned LenWidth = $clog2(BurstBeats)
+    parameter  int unsigned Slots          = 16,
+    localparam int unsigned SlotWidth      = $clog2(Slots),
+    localparam int unsigned BeatCountWidth = 8
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     // JOB
     input  logic                       start,
@@ -15,10 +17,12 @@ module rpa_wb_axi
     output logic                       complete,
     output logic                       write_error,
 
-    // BEATS
-    input  logic  in_valid,
-    output logic  in_ready,
-    input  data_t in_data,
+    // BEAT STORE
+    input  logic                  beat_done,
+    output logic                  beat_free,
+    output logic                  store_re,
+    output logic  [SlotWidth-1:0] store_raddr,
+    input  data_t                 store_rdata,
 
     // AXI4 WRITE
     output logic                  awvalid,
@@ -41,7 +45,9 @@ module rpa_wb_axi
     input  logic  [          1:0] bresp
 );
 
+  localparam int unsigned LenWidth = $clog2(BurstBeats);
   localparam int unsigned OpenWidth = $clog2(MaxWriteBursts + 1);
+  localparam int unsigned AllowedWidth = $clog2(MaxWriteBursts * BurstBeats + 1);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned BlockShift = $clog2(BurstBytes);
   localparam logic [2:0] SizeBeat = 3'($clog2(BeatBytes));
@@ -49,38 +55,36 @@ module rpa_wb_axi
   localparam logic [3:0] CacheBufferable = 4'b0011;
 
   logic busy;
-  addr_t next_addr;
+  logic first_burst;
   logic [BeatCountWidth-1:0] beats_left;
   logic [OpenWidth-1:0] open_bursts;
   logic aw_pending;
   logic [LenWidth-1:0] aw_len;
+  addr_t burst_addr;
   logic [LenWidth:0] room;
   logic [LenWidth:0] burst_beats;
   logic aw_load;
   logic aw_fire;
   logic b_fire;
-  logic w_fire;
-
-  logic len_valid;
-  logic len_ready;
-  logic [LenWidth-1:0] len_head;
-  logic [LenWidth-1:0] beat_index;
-  logic [OpenWidth-1:0] unused_len_count;
-  logic unused_response;
 
   // BURST SPLIT
-  assign room = (LenWidth + 1)'(BurstBeats) - (LenWidth + 1)'(next_addr[BeatShift+:LenWidth]);
+  // Every burst but the last ends on a block boundary, so a burst after the
+  // first starts at the next block.
+  assign burst_addr = first_burst ? base : {awaddr[AddrWidth-1:BlockShift] + 1'b1, BlockShift'(0)};
+  assign room = (LenWidth + 1)'(BurstBeats) - (LenWidth + 1)'(burst_addr[BeatShift+:LenWidth]);
   assign burst_beats = (beats_left < BeatCountWidth'(room)) ? (LenWidth + 1)'(beats_left) : room;
-  assign aw_load = busy && (beats_left != '0) && (!aw_pending || awready)
-      && (open_bursts < OpenWidth'(MaxWriteBursts) || b_fire) && len_ready;
   assign aw_fire = aw_pending && awready;
   assign b_fire = bvalid && bready;
 
-  // Outstanding bursts are counted from the raised request. The limit then
-  // also covers a request that still waits for awready.
+  // Outstanding bursts are counted from the raised request, so the limit also
+  // covers a request that still waits for awready.
+  assign aw_load = busy && (beats_left != '0) && (!aw_pending || awready)
+      && ((open_bursts < OpenWidth'(MaxWriteBursts)) || b_fire);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       busy        <= 1'b0;
+      first_burst <= 1'b1;
       beats_left  <= '0;
       open_bursts <= '0;
       aw_pending  <= 1'b0;
@@ -89,17 +93,17 @@ module rpa_wb_axi
     end else begin
       complete <= 1'b0;
       if (start) begin
-        busy        <= 1'b1;
-        beats_left  <= beats;
-        write_error <= 1'b0;
+        busy       <= 1'b1;
+        beats_left <= beats;
       end else if (busy && beats_left == '0 && !aw_pending && open_bursts == '0) begin
         busy     <= 1'b0;
         complete <= 1'b1;
       end
 
       if (aw_load) begin
-        beats_left <= beats_left - BeatCountWidth'(burst_beats);
-        aw_pending <= 1'b1;
+        beats_left  <= beats_left - BeatCountWidth'(burst_beats);
+        aw_pending  <= 1'b1;
+        first_burst <= 1'b0;
       end else if (aw_fire) begin
         aw_pending <= 1'b0;
       end
@@ -109,13 +113,9 @@ module rpa_wb_axi
     end
   end
 
-  // Every burst but the last ends on a block boundary. The next burst starts
-  // at the following block, and only the block number is incremented.
   always_ff @(posedge clk) begin
-    if (start) next_addr <= base;
     if (aw_load) begin
-      next_addr <= {next_addr[AddrWidth-1:BlockShift] + 1'b1, BlockShift'(0)};
-      awaddr <= next_addr;
+      awaddr <= burst_addr;
       aw_len <= LenWidth'(burst_beats - 1'b1);
     end
   end
@@ -130,40 +130,67 @@ module rpa_wb_axi
   assign awcache = CacheBufferable;
   assign awprot = '0;
 
-  // BURST LENGTHS FOR THE W CHANNEL
-  rpa_fifo #(
-      .Depth(MaxWriteBursts),
-      .Width(LenWidth)
-  ) u_len_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_fire),
-      .in_ready (len_ready),
-      .in_data  (aw_len),
-      .out_valid(len_valid),
-      .out_ready(w_fire && wlast),
-      .out_data (len_head),
-      .count    (unused_len_count)
-  );
-
   // W CHANNEL
-  assign wvalid = in_valid && len_valid && rst_n;
-  assign wdata = in_data;
-  assign wstrb = '1;
-  assign wlast = (beat_index == len_head);
-  assign w_fire = wvalid && wready;
-  assign in_ready = len_valid && wready;
+  // The beat on the bus is the store read data. While it waits for wready the
+  // same slot is read again every cycle, because the store output does not hold.
+  logic [AllowedWidth-1:0] allowed;  // beats of accepted bursts not yet loaded
+  logic [SlotWidth:0] available;  // complete beats in the store not yet loaded
+  logic [BeatCountWidth-1:0] unsent;
+  logic [LenWidth-1:0] block_beat;
+  logic [SlotWidth-1:0] slot;
+  logic [SlotWidth-1:0] next_slot;
+  logic w_valid;
+  logic w_last;
+  logic hold;
+  logic load;
+
+  assign hold = w_valid && !wready;
+  assign load = !hold && (available != '0) && (allowed != '0);
+  assign store_re = hold || load;
+  assign store_raddr = hold ? slot : next_slot;
+  assign beat_free = w_valid && wready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_index <= '0;
-    end else if (w_fire) begin
-      beat_index <= wlast ? '0 : beat_index + 1'b1;
+    if (!rst_n || clear) begin
+      allowed   <= '0;
+      available <= '0;
+      next_slot <= '0;
+      w_valid   <= 1'b0;
+    end else begin
+      allowed   <= allowed + (aw_fire ? AllowedWidth'(aw_len) + 1'b1 : '0) - AllowedWidth'(load);
+      available <= available + (SlotWidth + 1)'(beat_done) - (SlotWidth + 1)'(load);
+      if (load) next_slot <= next_slot + 1'b1;
+      if (load) begin
+        w_valid <= 1'b1;
+      end else if (beat_free) begin
+        w_valid <= 1'b0;
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (start) begin
+      unsent     <= beats;
+      block_beat <= base[BeatShift+:LenWidth];
+    end else if (load) begin
+      unsent     <= unsent - 1'b1;
+      block_beat <= block_beat + 1'b1;
+    end
+    if (load) begin
+      slot   <= next_slot;
+      w_last <= (block_beat == '1) || (unsent == BeatCountWidth'(1));
+    end
+  end
+
+  assign wvalid = w_valid && rst_n;
+  assign wdata  = store_rdata;
+  assign wstrb  = '1;
+  assign wlast  = w_last;
+
   // B CHANNEL
   // Every burst uses ID 0, and bresp[1] alone separates SLVERR and DECERR from OKAY.
+  logic unused_response;
+
   assign bready = rst_n;
   assign unused_response = ^{bid, bresp[0]};
 

@@ -1,9 +1,9 @@
-// Merge of partial records: header fold, per-record shifts, merged sums and accumulator adds.
+// Merge of partial records: header store and fold, per-record shifts, merged sums and accumulator adds.
 module rpa_wb_merge
   import rpa_pkg::*;
 #(
     localparam int unsigned CountWidth = $clog2(MaxPartials + 1),
-    localparam int unsigned RowCountWidth = $clog2(AccRows + 1)
+    localparam int unsigned StoreAddrWidth = $clog2(2 * MaxPartials)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,42 +28,46 @@ module rpa_wb_merge
     output shift_t                   add_shift,
     output logic                     add_fresh,
 
-    // RESULT
-    output logic                 marker_seen,
-    output logic                 marker_abort,
-    output logic                 merged,
-    output logic                 quiet,
-    output logic  [NumHeads-1:0] poison,
-    output logic  [NumHeads-1:0] live,
-    output fp32_t [NumHeads-1:0] total
+    // RECORD STORE: the m beat of record i in row 2 i, its l beat in row 2 i + 1
+    output logic                       store_we,
+    output logic  [StoreAddrWidth-1:0] store_waddr,
+    output logic                       store_re,
+    output logic  [StoreAddrWidth-1:0] store_raddr,
+    input  data_t                      store_rdata,
+
+    // MERGED SUMS
+    input  fp32_t [NumHeads-1:0] total,
+    output logic                 total_valid,
+    output head_t                total_head,
+    output fp32_t                total_value,
+
+    // STATUS
+    output logic                marker_seen,
+    output logic                marker_abort,
+    output logic                totals_done,
+    output logic                merged,
+    output logic                quiet,
+    output logic [NumHeads-1:0] poison,
+    output logic [NumHeads-1:0] live
 );
 
-  localparam int unsigned RecordWidth = $clog2(MaxPartials);
-  localparam int unsigned HeaderCountWidth = CountWidth + 1;
   localparam int unsigned FieldBits = 8;
   localparam int unsigned FracBits = 23;
   localparam int unsigned SigBits = FracBits + 1;
   localparam int unsigned FieldMax = (1 << FieldBits) - 1;
   localparam int unsigned DropWidth = $clog2(SigBits);
   localparam int unsigned WholeBits = RunMaxWidth - 1;
+  localparam int unsigned RowCountWidth = $clog2(AccRows + 1);
   localparam int Bias = 127;
   localparam runmax_t RunMaxMin = runmax_t'(-(1 << (RunMaxWidth - 1)));
   localparam runmax_t RunMaxMax = runmax_t'((1 << (RunMaxWidth - 1)) - 1);
-  localparam int unsigned EntryWidth = DataWidth + NumHeads * RunMaxWidth + NumHeads;
-  localparam int unsigned AddWidth = AccRowWidth + DataWidth + ShiftWidth + 1;
 
-  typedef struct packed {
-    logic [NumHeads-1:0]    contrib;
-    runmax_t [NumHeads-1:0] ceiling;
-    fp32_t [NumHeads-1:0]   partial_sum;
-  } entry_t;
-
-  typedef struct packed {
-    logic [AccRowWidth-1:0] row;
-    data_t                  data;
-    shift_t                 shift;
-    logic                   fresh;
-  } add_t;
+  typedef enum logic [1:0] {
+    FETCH_WAIT,
+    FETCH_M,
+    FETCH_L,
+    FETCH_DECODE
+  } fetch_state_e;
 
   // ceil(m) saturated to the running-maximum range
   function automatic runmax_t ceil_saturated(input fp32_t value);
@@ -97,110 +101,109 @@ module rpa_wb_merge
     return magnitude[30:FracBits] == FieldBits'(FieldMax) && magnitude[FracBits-1:0] != '0;
   endfunction
 
-  logic [NumHeads-1:0] head_used;
-  logic [RowCountWidth-1:0] body_rows;
-  logic [HeaderCountWidth-1:0] header_beats;
-  logic in_header;
+  function automatic fp32_t word(input data_t beat, input head_t head);
+    return beat[32*head+:32];
+  endfunction
+
   logic take;
-  logic data_fire;
-  logic header_fire;
+  logic data_beat;
+  logic drop_all;
+  logic stopped;
 
   // HEADER INTAKE
-  logic [HeaderCountWidth-1:0] header_taken;
-  data_t m_beat;
-  data_t l_beat;
+  logic [CountWidth-1:0] header_record;
+  logic header_l;
+  logic m_visible;
+  head_t fold_head;
+  logic in_header;
+  logic m_write;
+  logic fold_step;
+  logic fold_last;
+  logic header_read;
+
+  // FOLD
   logic fold_valid;
-  logic [RecordWidth-1:0] fold_record;
-  logic max_valid;
-  runmax_t [NumHeads-1:0] max_ceiling;
-  logic [NumHeads-1:0] max_contrib;
-  logic [NumHeads-1:0] max_nan;
-  logic [CountWidth-1:0] folded;
-  logic headers_done;
+  head_t fold_head_q;
+  runmax_t fold_ceiling;
+  logic fold_contrib;
+  logic fold_nan;
   runmax_t [NumHeads-1:0] merged_max;
-  entry_t fold_entry;
+  logic folded;
 
-  // RECORD LOADER
-  logic [CountWidth-1:0] load_record;
-  logic read_pending;
-  logic read_issue;
-  entry_t read_entry;
-  logic [NumHeads-1:0][RunMaxWidth:0] distance;
-  logic next_full;
-  shift_t [NumHeads-1:0] next_shift;
-  logic [NumHeads-1:0] next_contrib;
-  fp32_t [NumHeads-1:0] next_sum;
-
-  // CURRENT RECORD
-  logic cur_valid;
-  shift_t [NumHeads-1:0] cur_shift;
-  logic [NumHeads-1:0] cur_contrib;
-  logic [NumHeads-1:0] cur_fresh;
-  fp32_t [NumHeads-1:0] cur_sum;
-  logic [AccRowWidth-1:0] cur_row;
-  logic cur_body_done;
-  logic [HeadWidth:0] sum_head;
+  // RECORD FETCH
+  fetch_state_e fetch_state;
+  logic [CountWidth-1:0] fetch_record;
+  head_t fetch_head;
+  runmax_t hold_ceiling;
+  logic hold_m_nan;
+  fp32_t fetch_l;
+  logic fetch_contrib;
+  logic [RunMaxWidth:0] distance;
   logic [NumHeads-1:0] started;
-  logic [CountWidth-1:0] records_done;
-  head_t body_head;
-  logic body_contrib;
+  logic next_valid;
+  shift_t next_shift;
+  logic next_fresh;
+  logic next_contrib;
+  fp32_t next_sum;
+  head_t next_head;
+  logic fetch_last;
+
+  // BODY
+  logic [CountWidth-1:0] body_record;
+  logic [AccRowWidth-1:0] body_row;
+  logic [RowCountWidth-1:0] body_rows;
+  logic cur_valid;
+  shift_t cur_shift;
+  logic cur_fresh;
+  logic cur_contrib;
+  logic body_beat;
   logic body_fire;
-  logic body_last;
-  logic sums_issued;
-  logic release_record;
+  logic head_end;
+  logic record_end;
   logic transfer;
+  logic add_hold;
 
   // MERGED SUMS
-  logic term_valid;
-  fp32_t term_base;
-  fp32_t term_sum;
-  shift_t term_shift;
-  head_t term_head;
-  head_t issue_head;
-  logic issue_sum;
-  logic [NumHeads-1:0] sum_pending;
-  head_t [ScaleAddLatency-1:0] term_head_pipe;
-  logic term_out_valid;
-  fp32_t term_result;
-
-  // ADD QUEUE
-  add_t add_in;
-  add_t add_out;
-  logic add_in_ready;
-  logic [1:0] add_count;
-
-  assign head_used = NumHeads'((1 << heads) - 1);
-  assign body_rows = RowCountWidth'({heads, 3'b000}) << dim128;
-  assign header_beats = HeaderCountWidth'({part_count, 1'b0});
-  assign in_header = header_taken != header_beats;
+  logic sum_request;
+  logic [ScaleAddLatency-1:0] sum_flight;
+  head_t [ScaleAddLatency-1:0] sum_head_pipe;
+  logic sum_busy;
+  logic sum_out_valid;
 
   // STREAM INTAKE
-  // Beats of a job that is not a merge, of an aborted job, or beyond the
+  // Beats of a job that is not a merge, of a discarded job or beyond the
   // expected count are dropped so that the stream reaches its marker.
-  assign body_head = dim128 ? head_t'(cur_row >> 4) : head_t'(cur_row >> 3);
-  assign body_contrib = cur_contrib[body_head];
   assign take = collect && partial_in.valid && (partial_in.tag == tag);
+  assign data_beat = take && (partial_in.mark == MARK_DATA) && !marker_seen;
+  assign stopped = discard || marker_abort;
+  assign drop_all = !merge_job || stopped;
+
+  assign in_header = (header_record != part_count);
+  assign body_rows = RowCountWidth'({heads, 3'b000}) << dim128;
+  assign body_beat = data_beat && !drop_all && !in_header && (body_record != part_count);
+  assign fold_last = (fold_head == head_t'(heads - 1'b1));
+
+  assign m_write = data_beat && !drop_all && in_header && !header_l;
+  assign fold_step = data_beat && !drop_all && in_header && header_l && m_visible;
 
   always_comb begin
     partial_in.ready = 1'b0;
-    if (collect && partial_in.tag == tag) begin
+    if (take) begin
       if (partial_in.mark != MARK_DATA) begin
         partial_in.ready = !marker_seen;
-      end else if (!merge_job || discard || marker_seen || in_header) begin
+      end else if (add_hold) begin
+        partial_in.ready = add_ready;
+      end else if (drop_all || marker_seen) begin
         partial_in.ready = 1'b1;
-      end else if (records_done == part_count) begin
+      end else if (in_header) begin
+        partial_in.ready = m_write || (fold_step && fold_last);
+      end else if (body_record == part_count) begin
         partial_in.ready = 1'b1;
       end else begin
-        partial_in.ready = cur_valid && !cur_body_done && (!body_contrib || add_in_ready);
+        partial_in.ready = cur_valid && (!cur_contrib || add_ready);
       end
     end
   end
-
-  assign data_fire = take && partial_in.ready && (partial_in.mark == MARK_DATA) && merge_job
-      && !discard && !marker_seen;
-  assign header_fire = data_fire && in_header;
-  assign body_fire = data_fire && !in_header && (records_done != part_count);
-  assign body_last = body_fire && (RowCountWidth'(cur_row) == body_rows - 1'b1);
 
   // MARKER
   always_ff @(posedge clk) begin
@@ -213,249 +216,224 @@ module rpa_wb_merge
     end
   end
 
-  // HEADER BEATS
+  // HEADER INTAKE
+  // The l beat stays on the link while the heads are folded one a cycle against
+  // the m beat, which is read back from the store.
+  assign header_read = header_l && !drop_all;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      header_taken <= '0;
-      fold_valid   <= 1'b0;
+      header_record <= '0;
+      header_l      <= 1'b0;
+      fold_head     <= '0;
+      m_visible     <= 1'b0;
     end else begin
-      fold_valid <= header_fire && header_taken[0];
-      if (header_fire) header_taken <= header_taken + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (header_fire && !header_taken[0]) m_beat <= partial_in.data;
-    if (header_fire && header_taken[0]) begin
-      l_beat      <= partial_in.data;
-      fold_record <= RecordWidth'(header_taken >> 1);
-    end
-  end
-
-  // FOLD STAGE 1: CEILINGS AND RECORD ENTRY
-  always_comb begin
-    for (int head = 0; head < NumHeads; head++) begin
-      fold_entry.partial_sum[head] = l_beat[32*head+:32];
-      fold_entry.ceiling[head] = ceil_saturated(m_beat[32*head+:32]);
-      fold_entry.contrib[head] = head_used[head] && !is_nan(m_beat[32*head+:31]) &&
-          !is_nan(l_beat[32*head+:31]) && (l_beat[32*head+:31] != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      max_valid <= 1'b0;
-    end else begin
-      max_valid <= fold_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fold_valid) begin
-      max_ceiling <= fold_entry.ceiling;
-      max_contrib <= fold_entry.contrib;
-      for (int head = 0; head < NumHeads; head++) begin
-        max_nan[head] <= head_used[head] &&
-            (is_nan(m_beat[32*head+:31]) || is_nan(l_beat[32*head+:31]));
-      end
-    end
-  end
-
-  // FOLD STAGE 2: MERGED MAXIMUM AND POISON
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      folded <= '0;
-      live   <= '0;
-      poison <= '0;
-    end else if (max_valid) begin
-      folded <= folded + 1'b1;
-      live   <= live | max_contrib;
-      poison <= poison | max_nan;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int head = 0; head < NumHeads; head++) begin
-      if (max_valid && max_contrib[head]
-          && (!live[head] || max_ceiling[head] > merged_max[head])) begin
-        merged_max[head] <= max_ceiling[head];
-      end
-    end
-  end
-
-  assign headers_done = (folded == part_count);
-
-  // RECORD STORE
-  rpa_ram_1r1w #(
-      .Depth(MaxPartials),
-      .Width(EntryWidth)
-  ) u_records (
-      .clk  (clk),
-      .we   (fold_valid),
-      .waddr(fold_record),
-      .wdata(fold_entry),
-      .re   (read_issue),
-      .raddr(RecordWidth'(load_record)),
-      .rdata(read_entry)
-  );
-
-  // RECORD LOADER
-  assign read_issue = headers_done && !discard && (load_record != part_count) && !next_full
-      && !read_pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      load_record  <= '0;
-      read_pending <= 1'b0;
-      next_full    <= 1'b0;
-    end else begin
-      read_pending <= read_issue;
-      if (read_issue) load_record <= load_record + 1'b1;
-      if (read_pending) begin
-        next_full <= 1'b1;
-      end else if (transfer) begin
-        next_full <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int head = 0; head < NumHeads; head++) begin
-      distance[head] = (RunMaxWidth + 1)'(merged_max[head])
-          - (RunMaxWidth + 1)'(read_entry.ceiling[head]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_pending) begin
-      next_contrib <= read_entry.contrib;
-      next_sum <= read_entry.partial_sum;
-      for (int head = 0; head < NumHeads; head++) begin
-        next_shift[head] <= (distance[head] > (RunMaxWidth + 1)'(ShiftMax)) ? shift_t'(ShiftMax)
-            : shift_t'(distance[head]);
-      end
-    end
-  end
-
-  // CURRENT RECORD
-  assign sums_issued = (sum_head == (HeadWidth + 1)'(heads));
-  assign release_record = cur_valid && sums_issued && (cur_body_done || body_last);
-  assign transfer = next_full && (!cur_valid || release_record);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      cur_valid     <= 1'b0;
-      cur_row       <= '0;
-      cur_body_done <= 1'b0;
-      sum_head      <= '0;
-      started       <= '0;
-      records_done  <= '0;
-    end else begin
-      if (transfer) begin
-        cur_valid     <= 1'b1;
-        cur_row       <= '0;
-        cur_body_done <= 1'b0;
-        sum_head      <= '0;
-        started       <= started | next_contrib;
-      end else begin
-        if (release_record) cur_valid <= 1'b0;
-        if (body_fire) cur_row <= body_last ? '0 : cur_row + 1'b1;
-        if (body_last) cur_body_done <= 1'b1;
-        if (issue_sum || (cur_valid && !sums_issued && !cur_contrib[issue_head])) begin
-          sum_head <= sum_head + 1'b1;
+      m_visible <= header_read;
+      if (m_write) header_l <= 1'b1;
+      if (fold_step) begin
+        fold_head <= fold_last ? '0 : fold_head + 1'b1;
+        if (fold_last) begin
+          header_l      <= 1'b0;
+          header_record <= header_record + 1'b1;
         end
       end
-      if (release_record) records_done <= records_done + 1'b1;
+    end
+  end
+
+  // FOLD
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fold_valid <= 1'b0;
+    end else begin
+      fold_valid <= fold_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fold_step) begin
+      fp32_t m_word;
+      logic [30:0] l_magnitude;
+      m_word = word(store_rdata, fold_head);
+      l_magnitude = 31'(word(partial_in.data, fold_head));
+      fold_head_q  <= fold_head;
+      fold_ceiling <= ceil_saturated(m_word);
+      fold_nan     <= is_nan(m_word[30:0]) || is_nan(l_magnitude);
+      fold_contrib <= !is_nan(m_word[30:0]) && !is_nan(l_magnitude) && (l_magnitude != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      poison <= '0;
+      live   <= '0;
+    end else if (fold_valid) begin
+      if (fold_nan) poison[fold_head_q] <= 1'b1;
+      if (fold_contrib) live[fold_head_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fold_valid && fold_contrib
+        && (!live[fold_head_q] || fold_ceiling > merged_max[fold_head_q])) begin
+      merged_max[fold_head_q] <= fold_ceiling;
+    end
+  end
+
+  assign folded = !in_header && !fold_valid;
+
+  // RECORD FETCH
+  // One head of one record is fetched ahead of its body rows. A fetch takes as
+  // long as a merged sum, so the sum that a fetch issues sees the total of the
+  // previous record even with one head.
+  assign fetch_last = (fetch_head == head_t'(heads - 1'b1));
+  assign distance = (RunMaxWidth + 1)'(merged_max[fetch_head]) - (RunMaxWidth + 1)'(hold_ceiling);
+
+  always_comb begin
+    fp32_t l_word;
+    l_word = word(store_rdata, fetch_head);
+    fetch_l = l_word;
+    fetch_contrib = !hold_m_nan && !is_nan(l_word[30:0]) && (l_word[30:0] != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fetch_state  <= FETCH_WAIT;
+      fetch_record <= '0;
+      fetch_head   <= '0;
+      started      <= '0;
+      next_valid   <= 1'b0;
+    end else begin
+      if (transfer) next_valid <= 1'b0;
+      case (fetch_state)
+        FETCH_WAIT: begin
+          if (merge_job && folded && !stopped && (fetch_record != part_count) && !next_valid) begin
+            fetch_state <= FETCH_M;
+          end
+        end
+        FETCH_M: fetch_state <= FETCH_L;
+        FETCH_L: fetch_state <= FETCH_DECODE;
+        FETCH_DECODE: begin
+          fetch_state <= FETCH_WAIT;
+          next_valid  <= 1'b1;
+          if (fetch_contrib) started[fetch_head] <= 1'b1;
+          fetch_head <= fetch_last ? '0 : fetch_head + 1'b1;
+          if (fetch_last) fetch_record <= fetch_record + 1'b1;
+        end
+        default: fetch_state <= FETCH_WAIT;
+      endcase
+    end
+  end
+
+  assign store_re = header_read || (fetch_state == FETCH_M) || (fetch_state == FETCH_L);
+  assign store_raddr = header_read ? {header_record[StoreAddrWidth-2:0], 1'b0}
+      : {fetch_record[StoreAddrWidth-2:0], fetch_state == FETCH_L};
+
+  assign store_we = m_write || (fold_step && fold_last);
+  assign store_waddr = {header_record[StoreAddrWidth-2:0], header_l};
+
+  always_ff @(posedge clk) begin
+    if (fetch_state == FETCH_L) begin
+      fp32_t m_word;
+      m_word = word(store_rdata, fetch_head);
+      hold_ceiling <= ceil_saturated(m_word);
+      hold_m_nan   <= is_nan(m_word[30:0]);
+    end
+    if (fetch_state == FETCH_DECODE) begin
+      next_contrib <= fetch_contrib;
+      next_fresh <= fetch_contrib && !started[fetch_head];
+      next_sum <= fetch_l;
+      next_head <= fetch_head;
+      next_shift   <= (distance > (RunMaxWidth + 1)'(ShiftMax)) ? shift_t'(ShiftMax)
+          : shift_t'(distance);
+    end
+  end
+
+  // BODY ROWS
+  assign head_end   = dim128 ? (body_row[3:0] == 4'hF) : (body_row[2:0] == 3'h7);
+  assign record_end = (RowCountWidth'(body_row) == body_rows - 1'b1);
+  assign body_fire  = body_beat && partial_in.ready;
+  assign transfer   = next_valid && (!cur_valid || (body_fire && head_end));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cur_valid   <= 1'b0;
+      body_row    <= '0;
+      body_record <= '0;
+    end else begin
+      if (transfer) begin
+        cur_valid <= 1'b1;
+      end else if (body_fire && head_end) begin
+        cur_valid <= 1'b0;
+      end
+      if (body_fire) begin
+        body_row <= record_end ? '0 : body_row + 1'b1;
+        if (record_end) body_record <= body_record + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (transfer) begin
       cur_shift   <= next_shift;
+      cur_fresh   <= next_fresh;
       cur_contrib <= next_contrib;
-      cur_fresh   <= next_contrib & ~started;
-      cur_sum     <= next_sum;
+    end
+  end
+
+  // ACCUMULATOR ADDS
+  // A body row goes straight to the add port. Once offered it stays offered until
+  // taken, even if the job is discarded meanwhile.
+  assign add_valid = body_beat && cur_valid && cur_contrib || add_hold;
+  assign add_row   = body_row;
+  assign add_data  = partial_in.data;
+  assign add_shift = cur_shift;
+  assign add_fresh = cur_fresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add_hold <= 1'b0;
+    end else begin
+      add_hold <= add_valid && !add_ready;
     end
   end
 
   // MERGED SUMS
-  // A head waits for its previous sum to return before the next record's
-  // term is issued, so one scale-add serves every head in turn.
-  assign issue_head = head_t'(sum_head);
-  assign issue_sum = cur_valid && !sums_issued && !discard && cur_contrib[issue_head]
-      && !sum_pending[issue_head];
-
+  // The term of a record is issued the cycle after its fetch, from the fetch registers.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      term_valid  <= 1'b0;
-      sum_pending <= '0;
+      sum_request <= 1'b0;
+      sum_flight  <= '0;
     end else begin
-      term_valid <= issue_sum;
-      for (int head = 0; head < NumHeads; head++) begin
-        if (issue_sum && issue_head == head_t'(head)) begin
-          sum_pending[head] <= 1'b1;
-        end else if (term_out_valid && term_head_pipe[ScaleAddLatency-1] == head_t'(head)) begin
-          sum_pending[head] <= 1'b0;
-        end
-      end
+      sum_request <= (fetch_state == FETCH_DECODE) && fetch_contrib && !stopped;
+      sum_flight  <= {sum_flight[ScaleAddLatency-2:0], sum_request};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_sum) begin
-      term_base  <= cur_fresh[issue_head] ? Fp32PosZero : total[issue_head];
-      term_sum   <= cur_sum[issue_head];
-      term_shift <= cur_shift[issue_head];
-      term_head  <= issue_head;
-    end
-    if (term_out_valid) total[term_head_pipe[ScaleAddLatency-1]] <= term_result;
+    sum_head_pipe <= {sum_head_pipe[ScaleAddLatency-2:0], next_head};
   end
 
-  rpa_fp32_scale_add u_term_add (
+  assign sum_busy = sum_request || (|sum_flight);
+
+  rpa_fp32_scale_add u_sum (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (term_valid),
-      .a        (term_base),
+      .in_valid (sum_request),
+      .a        (next_fresh ? Fp32PosZero : total[next_head]),
       .ka       ('0),
-      .b        (term_sum),
-      .kb       (term_shift),
-      .out_valid(term_out_valid),
-      .result   (term_result)
+      .b        (next_sum),
+      .kb       (next_shift),
+      .out_valid(sum_out_valid),
+      .result   (total_value)
   );
 
-  always_ff @(posedge clk) begin
-    term_head_pipe <= {term_head_pipe[ScaleAddLatency-2:0], term_head};
-  end
-
-  // ADD QUEUE
-  assign add_in.row   = cur_row;
-  assign add_in.data  = partial_in.data;
-  assign add_in.shift = cur_shift[body_head];
-  assign add_in.fresh = cur_fresh[body_head];
-
-  rpa_fifo #(
-      .Depth(2),
-      .Width(AddWidth)
-  ) u_add_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (body_fire && body_contrib),
-      .in_ready (add_in_ready),
-      .in_data  (add_in),
-      .out_valid(add_valid),
-      .out_ready(add_ready),
-      .out_data (add_out),
-      .count    (add_count)
-  );
-
-  assign add_row = add_out.row;
-  assign add_data = add_out.data;
-  assign add_shift = add_out.shift;
-  assign add_fresh = add_out.fresh;
+  assign total_valid = sum_out_valid;
+  assign total_head = sum_head_pipe[ScaleAddLatency-1];
 
   // STATUS
-  assign merged = headers_done && (records_done == part_count) && (sum_pending == '0)
-      && (add_count == '0);
-  assign quiet = !read_pending && (sum_pending == '0) && (add_count == '0);
+  assign totals_done = folded && (fetch_record == part_count) && (fetch_state == FETCH_WAIT)
+      && !sum_busy;
+  assign merged = totals_done && (body_record == part_count);
+  assign quiet = !sum_busy && !add_valid;
 
 endmodule

@@ -1,167 +1,142 @@
-// Correctly rounded FP32 reciprocal by radix-2 restoring division of the significand.
+// Correctly rounded FP32 reciprocal by restoring division, two quotient bits a cycle.
 module rpa_wb_recip
   import rpa_pkg::*;
+  import rpa_fp32_pkg::*;
 (
     input  logic  clk,
     input  logic  rst_n,
+    input  logic  clear,
     input  logic  in_valid,
     output logic  in_ready,
     input  fp32_t in_value,
     output logic  out_valid,
+    input  logic  out_ready,
     output fp32_t out_value
 );
 
-  localparam int unsigned SigBits = 24;
-  localparam int unsigned FracBits = SigBits - 1;
-  localparam int unsigned FieldBits = 8;
-  localparam int unsigned FieldMax = (1 << FieldBits) - 1;
-  localparam int unsigned CountWidth = $clog2(SigBits + 1);
-  localparam int unsigned ExpWidth = 12;
-  localparam int Bias = 127;
-
-  // Quotient bits of weight 2^0 down to 2^-25, then a sticky bit from the remainder
-  localparam int unsigned QuotientBits = SigBits + 2;
-  localparam int unsigned RemainderBits = SigBits + 1;
-  localparam int unsigned MagnitudeBits = QuotientBits + 1;
-  localparam int unsigned StepWidth = $clog2(QuotientBits + 1);
-
-  typedef logic signed [ExpWidth-1:0] exp_t;
+  // Quotient bits from 2^0 down to 2^-25, the last of them only for the sticky bit
+  localparam int unsigned QuotientBits = AlignedBits + 1;
+  localparam int unsigned BitsPerCycle = 2;
+  localparam int unsigned Steps = QuotientBits / BitsPerCycle;
+  localparam int unsigned StepWidth = $clog2(Steps);
+  localparam int unsigned RemainderBits = Fp32SigBits + 1;
+  localparam logic [Fp32SigBits-1:0] SigOne = Fp32SigBits'(1) << Fp32FracBits;
 
   typedef enum logic [2:0] {
     RECIP_IDLE,
-    RECIP_NORMALIZE,
+    RECIP_LOAD,
     RECIP_DIVIDE,
     RECIP_ROUND,
-    RECIP_SPECIAL
+    RECIP_DONE
   } recip_state_e;
 
   recip_state_e state;
   logic [StepWidth-1:0] step;
 
-  logic sign;
-  logic [FieldBits-1:0] field;
-  logic [FracBits-1:0] frac;
-  fp32_t special;
-  logic [SigBits-1:0] divisor;
-  exp_t exponent;
+  fp32_t value;
+  fp32_operand_t operand;
+  logic power_of_two;
+  logic [Fp32SigBits-1:0] divisor;
   logic [RemainderBits-1:0] remainder;
   logic [QuotientBits-1:0] quotient;
+  fp32_exp_t exponent;
 
-  logic [SigBits-1:0] raw_sig;
-  logic [CountWidth-1:0] leading_zeros;
-  logic [RemainderBits:0] difference;
-  logic [MagnitudeBits-1:0] magnitude;
-  exp_t lsb_exp;
-  fp32_t rounded;
+  logic [RemainderBits:0] first_difference;
+  logic [RemainderBits-1:0] first_remainder;
+  logic [RemainderBits:0] second_difference;
+  logic [RemainderBits-1:0] second_remainder;
+  fp32_aligned_t aligned;
 
-  assign in_ready = (state == RECIP_IDLE);
+  assign in_ready  = (state == RECIP_IDLE);
+  assign out_valid = (state == RECIP_DONE);
 
   // CONTROL
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state     <= RECIP_IDLE;
-      step      <= '0;
-      out_valid <= 1'b0;
+    if (!rst_n || clear) begin
+      state <= RECIP_IDLE;
+      step  <= '0;
     end else begin
-      out_valid <= 1'b0;
       case (state)
         RECIP_IDLE: begin
-          if (in_valid) begin
-            if (in_value[30:FracBits] == FieldBits'(FieldMax) || in_value[30:0] == '0) begin
-              state <= RECIP_SPECIAL;
-            end else begin
-              state <= RECIP_NORMALIZE;
-            end
-          end
+          step <= '0;
+          if (in_valid) state <= RECIP_LOAD;
         end
-        RECIP_NORMALIZE: begin
-          state <= RECIP_DIVIDE;
-          step  <= '0;
+        RECIP_LOAD: begin
+          state <= (operand.nan || operand.infinite || operand.zero) ? RECIP_ROUND : RECIP_DIVIDE;
         end
         RECIP_DIVIDE: begin
           step <= step + 1'b1;
-          if (step == StepWidth'(QuotientBits - 1)) state <= RECIP_ROUND;
+          if (step == StepWidth'(Steps - 1)) state <= RECIP_ROUND;
         end
-        RECIP_ROUND, RECIP_SPECIAL: begin
-          state     <= RECIP_IDLE;
-          out_valid <= 1'b1;
+        RECIP_ROUND: state <= RECIP_DONE;
+        RECIP_DONE: begin
+          if (out_ready) state <= RECIP_IDLE;
         end
         default: state <= RECIP_IDLE;
       endcase
     end
   end
 
-  // OPERAND CAPTURE
+  // OPERAND
+  // The operand is registered before it is unpacked, because it comes from the
+  // head state link. A significand of exactly one divides 1, any other divides 2,
+  // so that the quotient always lies in [1, 2) with its MSB at 2^0.
   always_ff @(posedge clk) begin
-    if (in_valid && in_ready) begin
-      sign  <= in_value[31];
-      field <= in_value[30:FracBits];
-      frac  <= in_value[FracBits-1:0];
-    end
+    if (in_valid && in_ready) value <= in_value;
   end
 
-  // Infinity gives +0 whatever its sign, and zero gives an infinity of its own sign.
-  always_comb begin
-    if (frac != '0 && field == FieldBits'(FieldMax)) begin
-      special = Fp32QuietNan;
-    end else if (field == FieldBits'(FieldMax)) begin
-      special = Fp32PosZero;
-    end else begin
-      special = {sign, Fp32PosInf[30:0]};
-    end
-  end
+  assign operand = fp32_unpack(value);
+  assign power_of_two = (operand.sig == SigOne);
 
-  // NORMALIZE
-  assign raw_sig = {field != '0, frac};
-
-  always_comb begin
-    leading_zeros = '0;
-    for (int bit_index = 0; bit_index < SigBits; bit_index++) begin
-      if (raw_sig[bit_index]) leading_zeros = CountWidth'(SigBits - 1 - bit_index);
+  always_ff @(posedge clk) begin
+    if (state == RECIP_LOAD) begin
+      divisor   <= operand.sig;
+      remainder <= RemainderBits'(SigOne) << !power_of_two;
+      exponent  <= -operand.exponent - fp32_exp_t'(Fp32FracBits) - fp32_exp_t'(!power_of_two);
+    end else if (state == RECIP_DIVIDE) begin
+      remainder <= second_remainder;
     end
   end
 
   // DIVIDE
-  assign difference = {1'b0, remainder} - {2'b00, divisor};
+  assign first_difference = {1'b0, remainder} - (RemainderBits + 1)'(divisor);
+  assign first_remainder = first_difference[RemainderBits]
+      ? {remainder[RemainderBits-2:0], 1'b0} : {first_difference[RemainderBits-2:0], 1'b0};
+  assign second_difference = {1'b0, first_remainder} - (RemainderBits + 1)'(divisor);
+  assign second_remainder = second_difference[RemainderBits]
+      ? {first_remainder[RemainderBits-2:0], 1'b0} : {second_difference[RemainderBits-2:0], 1'b0};
 
   always_ff @(posedge clk) begin
-    case (state)
-      RECIP_NORMALIZE: begin
-        divisor   <= raw_sig << leading_zeros;
-        exponent  <= exp_t'((field == '0) ? 1 : int'(field)) - exp_t'(Bias) - exp_t'(leading_zeros);
-        remainder <= RemainderBits'(1) << FracBits;
-        quotient  <= '0;
-      end
-      RECIP_DIVIDE: begin
-        if (!difference[RemainderBits]) begin
-          remainder <= {difference[RemainderBits-2:0], 1'b0};
-          quotient  <= {quotient[QuotientBits-2:0], 1'b1};
-        end else begin
-          remainder <= {remainder[RemainderBits-2:0], 1'b0};
-          quotient  <= {quotient[QuotientBits-2:0], 1'b0};
-        end
-      end
-      default: ;
-    endcase
+    if (state == RECIP_LOAD) begin
+      quotient <= '0;
+    end else if (state == RECIP_DIVIDE) begin
+      quotient <= {
+        quotient[QuotientBits-3:0],
+        !first_difference[RemainderBits],
+        !second_difference[RemainderBits]
+      };
+    end
   end
 
   // ROUND
-  assign magnitude = {quotient, remainder != '0};
-  assign lsb_exp   = -exp_t'(QuotientBits) - exponent;
-
-  rpa_fp32_round #(
-      .MagWidth(MagnitudeBits),
-      .ExpWidth(ExpWidth)
-  ) u_round (
-      .sign     (sign),
-      .magnitude(magnitude),
-      .exponent (lsb_exp),
-      .result   (rounded)
-  );
+  // The operand register holds until the result is out, so its flags are read here.
+  // Infinity gives +0 whatever its sign, and zero gives an infinity of its own sign.
+  assign aligned.sig = quotient[QuotientBits-1:1];
+  assign aligned.sticky = quotient[0] || (remainder != '0);
+  assign aligned.exponent = exponent;
 
   always_ff @(posedge clk) begin
-    if (state == RECIP_ROUND) out_value <= rounded;
-    if (state == RECIP_SPECIAL) out_value <= special;
+    if (state == RECIP_ROUND) begin
+      if (operand.nan) begin
+        out_value <= Fp32QuietNan;
+      end else if (operand.infinite) begin
+        out_value <= Fp32PosZero;
+      end else if (operand.zero) begin
+        out_value <= {operand.sign, Fp32PosInf[30:0]};
+      end else begin
+        out_value <= round_aligned(operand.sign, aligned, 1'b0);
+      end
+    end
   end
 
 endmodule

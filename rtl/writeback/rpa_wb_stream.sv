@@ -1,272 +1,314 @@
-// Output beats of a job: partial header and FP32 rows, or BF16 rows, read from the accumulators.
+// Output sequence of a job: partial header words, accumulator rows through the lanes, and beat store writes.
 module rpa_wb_stream
   import rpa_pkg::*;
-(
+#(
+    parameter  int unsigned Slots     = 16,
+    localparam int unsigned SlotWidth = $clog2(Slots)
+) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     // JOB
-    input  logic                 start,
     input  logic                 partial,
     input  logic  [         3:0] heads,
     input  logic                 dim128,
+    input  fp32_t                v_scale,
+    input  logic                 header_enable,
+    output logic                 header_done,
+    input  logic                 body_start,
     input  logic  [NumHeads-1:0] nan_heads,
     input  logic  [NumHeads-1:0] zero_heads,
     input  fp32_t [NumHeads-1:0] weight,
     input  logic  [NumHeads-1:0] weight_ready,
-    input  fp32_t                v_scale,
-    input  fp32_t [NumHeads-1:0] header_m,
-    input  fp32_t [NumHeads-1:0] header_l,
     output logic                 nan_seen,
+
+    // PARTIAL HEADER
+    output logic  [3:0] header_index,  // m of head i for i < 8, then l of head i - 8
+    input  fp32_t       header_word,
+
+    // WEIGHT PRODUCTS
+    input  logic  op_valid,
+    output logic  op_ready,
+    input  head_t op_head,
+    input  fp32_t op_value,
+    output logic  result_valid,
+    output head_t result_head,
+    output fp32_t result_value,
 
     // ACCUMULATOR READ
     output logic                    acc_ren,
     output logic  [AccRowWidth-1:0] acc_raddr,
     input  data_t                   acc_rdata,
 
-    // BEATS
-    output logic  out_valid,
-    input  logic  out_ready,
-    output data_t out_data
+    // BEAT STORE
+    output logic                  store_we,
+    output logic  [SlotWidth-1:0] store_slot,
+    output data_t                 store_wdata,
+    output data_t                 store_wmask,
+    output logic                  beat_done,
+    input  logic                  beat_free
 );
 
-  localparam int unsigned FifoDepth = 8;
-  localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
-  localparam int unsigned HeaderBeats = 8;
-  localparam int unsigned HeaderWidth = $clog2(HeaderBeats + 1);
-  localparam int unsigned RowCountWidth = $clog2(AccRows + 1);
+  localparam int unsigned Lanes = 4;
   localparam int unsigned HalfWidth = DataWidth / 2;
-  localparam logic [15:0] Bf16Zero = 16'h0000;
+  localparam int unsigned QuarterWidth = DataWidth / 4;
+  localparam int unsigned HeaderWords = 2 * NumHeads;
+  localparam int unsigned HeaderWrites = HeaderWords + 6;  // then six zero beats
+  localparam int unsigned HeaderCountWidth = $clog2(HeaderWrites + 1);
+  localparam int unsigned GroupWidth = $clog2(AccRows * 2 + 1);
+  localparam int unsigned CreditWidth = $clog2(Slots + 1);
 
   typedef struct packed {
-    logic  half;
+    logic  weight_op;  // a weight product for lane 0, not an accumulator group
+    head_t head;
     logic  nan;
     logic  zero;
-    fp32_t weight;
-  } read_side_t;
-
-  typedef struct packed {
-    logic half;
-    logic nan;
-    logic zero;
   } lane_side_t;
 
   typedef struct packed {
-    logic nan;
-    logic zero;
-  } override_t;
+    lane_side_t lane;
+    logic       half;  // elements 4 to 7 of the row
+    logic       bf16;
+  } side_t;
 
-  logic running;
-  logic [HeaderWidth-1:0] header_index;
-  logic [RowCountWidth-1:0] row;
-  logic [RowCountWidth-1:0] body_rows;
-  logic [CreditWidth-1:0] reserved;
-  head_t row_head;
-  logic in_header;
-  logic starts_beat;
+  // CREDITS
+  logic [CreditWidth-1:0] free_slots;
   logic credit;
-  logic header_push;
-  logic row_issue;
   logic reserve;
-  logic pop;
 
-  read_side_t issue_side;
-  logic [AccReadLatency-1:0] read_valid_pipe;
-  read_side_t [AccReadLatency-1:0] read_side_pipe;
-  read_side_t read_side;
-  logic read_valid;
-
-  logic [AccPerRow-1:0] mul_valid;
-  fp32_t [AccPerRow-1:0] mul_result;
-  override_t [Fp32MulLatency-1:0] mul_side_pipe;
-  override_t mul_side;
-  data_t partial_row;
-
-  logic round_valid;
-  logic [AccPerRow-1:0][15:0] round_row;
-  lane_side_t round_side;
-  logic [AccPerRow-1:0][15:0] bf16_row;
-  logic [HalfWidth-1:0] low_half;
-
-  logic push;
-  data_t push_data;
-  logic push_nan;
-  logic unused_fifo_ready;
-  logic [CreditWidth-1:0] unused_fifo_count;
-
-  // ISSUE
-  assign body_rows = RowCountWidth'({heads, 3'b000}) << dim128;
-  assign in_header = partial && (header_index != HeaderWidth'(HeaderBeats));
-  assign row_head = dim128 ? head_t'(row >> 4) : head_t'(row >> 3);
-  assign starts_beat = partial || !row[0];
-  assign credit = (reserved != CreditWidth'(FifoDepth));
-
-  assign header_push = running && in_header && credit;
-  assign row_issue = running && !in_header && (row != body_rows)
-      && (partial || weight_ready[row_head]) && (!starts_beat || credit);
-  assign reserve = header_push || (row_issue && starts_beat);
-  assign pop = out_valid && out_ready;
+  assign credit = (free_slots != '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running      <= 1'b0;
-      header_index <= '0;
-      row          <= '0;
-      reserved     <= '0;
+    if (!rst_n || clear) begin
+      free_slots <= CreditWidth'(Slots);
     end else begin
-      if (start) begin
-        running      <= 1'b1;
-        header_index <= '0;
-        row          <= '0;
-      end else begin
-        if (header_push) header_index <= header_index + 1'b1;
-        if (row_issue) row <= row + 1'b1;
-        if (row_issue && row == body_rows - 1'b1) running <= 1'b0;
-      end
-      reserved <= reserved + CreditWidth'(reserve) - CreditWidth'(pop);
+      free_slots <= free_slots - CreditWidth'(reserve) + CreditWidth'(beat_free);
     end
   end
 
-  assign acc_ren = row_issue;
-  assign acc_raddr = AccRowWidth'(row);
+  // HEADER WRITER
+  logic [HeaderCountWidth-1:0] header_count;
+  logic header_words;
+  logic header_first;
+  logic header_last;
+  logic header_write;
+  fp32_t header_word_q;
+
+  assign header_done  = (header_count == HeaderCountWidth'(HeaderWrites));
+  assign header_words = (header_count < HeaderCountWidth'(HeaderWords));
+  assign header_first = !header_words || (header_count[2:0] == 3'd0);
+  assign header_last  = !header_words || (header_count[2:0] == 3'd7);
+  assign header_write = header_enable && !header_done && (!header_first || credit);
+
+  // The word comes from the head state link and is registered before it is
+  // written, so the index runs one word ahead of the writes.
+  assign header_index = header_count[3:0] + 4'(header_write);
+
+  always_ff @(posedge clk) begin
+    header_word_q <= header_word;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      header_count <= '0;
+    end else if (header_write) begin
+      header_count <= header_count + 1'b1;
+    end
+  end
+
+  // BODY ISSUE
+  logic body_active;
+  logic [GroupWidth-1:0] group;
+  logic [GroupWidth-1:0] body_groups;
+  logic [AccRowWidth-1:0] row;
+  head_t row_head;
+  logic beat_first;
+  logic op_inflight;
+  logic op_issue;
+  logic body_issue;
+  side_t issue_side;
+
+  assign body_groups = GroupWidth'({heads, 4'b0000}) << dim128;
+  assign row = AccRowWidth'(group >> 1);
+  assign row_head = dim128 ? head_t'(row >> 4) : head_t'(row >> 3);
+  assign beat_first = partial ? !group[0] : (group[1:0] == 2'd0);
+
+  // A weight product takes the issue slot ahead of the rows, which may be waiting for it.
+  assign op_issue = op_valid && !op_inflight;
+  assign body_issue = body_active && (group != body_groups) && !op_issue
+      && (partial || weight_ready[row_head]) && (!beat_first || credit);
+  assign reserve = (header_write && header_first) || (body_issue && beat_first);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      body_active <= 1'b0;
+      group       <= '0;
+      op_inflight <= 1'b0;
+    end else begin
+      if (body_start) body_active <= 1'b1;
+      if (body_issue) group <= group + 1'b1;
+      if (op_issue) begin
+        op_inflight <= 1'b1;
+      end else if (op_ready) begin
+        op_inflight <= 1'b0;
+      end
+    end
+  end
+
+  assign acc_ren   = body_issue;
+  assign acc_raddr = row;
+
+  always_comb begin
+    issue_side.lane.weight_op = op_issue;
+    issue_side.lane.head = op_issue ? op_head : row_head;
+    issue_side.lane.nan = !op_issue && nan_heads[row_head];
+    issue_side.lane.zero = !op_issue && zero_heads[row_head];
+    issue_side.half = group[0];
+    issue_side.bf16 = !op_issue && !partial;
+  end
 
   // READ LATENCY
-  assign issue_side.half = row[0];
-  assign issue_side.nan = nan_heads[row_head];
-  assign issue_side.zero = zero_heads[row_head];
-  assign issue_side.weight = weight[row_head];
+  logic [AccReadLatency-1:0] read_valid;
+  side_t [AccReadLatency-1:0] read_side;
+  side_t lane_side;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_pipe <= '0;
+    if (!rst_n || clear) begin
+      read_valid <= '0;
     end else begin
-      read_valid_pipe <= {read_valid_pipe[AccReadLatency-2:0], row_issue};
+      read_valid <= {read_valid[AccReadLatency-2:0], body_issue || op_issue};
     end
   end
 
   always_ff @(posedge clk) begin
-    read_side_pipe <= {read_side_pipe[AccReadLatency-2:0], issue_side};
+    read_side <= {read_side[AccReadLatency-2:0], issue_side};
   end
 
-  assign read_valid = read_valid_pipe[AccReadLatency-1];
-  assign read_side  = read_side_pipe[AccReadLatency-1];
+  assign lane_side = read_side[AccReadLatency-1];
 
-  // FP32 ROWS
-  for (genvar lane = 0; lane < AccPerRow; lane++) begin : g_mul
-    rpa_fp32_mul u_mul (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (read_valid && partial),
-        .a        (acc_rdata[32*lane+:32]),
-        .b        (v_scale),
-        .out_valid(mul_valid[lane]),
-        .result   (mul_result[lane])
-    );
-  end
+  // The weight product is taken when it enters the lanes, so its operand stays held
+  // until then.
+  assign op_ready  = read_valid[AccReadLatency-1] && lane_side.lane.weight_op;
 
-  always_ff @(posedge clk) begin
-    mul_side_pipe <= {
-      mul_side_pipe[Fp32MulLatency-2:0], override_t'({read_side.nan, read_side.zero})
-    };
-  end
-
-  assign mul_side = mul_side_pipe[Fp32MulLatency-1];
+  // LANES
+  fp32_t [Lanes-1:0] lane_a;
+  fp32_t lane_b;
+  logic out_valid;
+  fp32_t [Lanes-1:0] out_word;
+  logic out_bf16;
+  lane_side_t out_side;
 
   always_comb begin
-    for (int lane = 0; lane < AccPerRow; lane++) begin
-      if (mul_side.nan) begin
-        partial_row[32*lane+:32] = Fp32QuietNan;
-      end else if (mul_side.zero) begin
-        partial_row[32*lane+:32] = Fp32PosZero;
-      end else begin
-        partial_row[32*lane+:32] = mul_result[lane];
-      end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_a[lane] = acc_rdata[HalfWidth*lane_side.half+32*lane+:32];
     end
+    if (lane_side.lane.weight_op) lane_a[0] = op_value;
+    lane_b = (lane_side.lane.weight_op || partial) ? v_scale : weight[lane_side.lane.head];
   end
 
-  // BF16 ROWS
-  rpa_wb_round #(
+  rpa_wb_lanes #(
+      .Lanes    (Lanes),
       .SideWidth($bits(lane_side_t))
-  ) u_round (
+  ) u_lanes (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_valid && !partial),
-      .in_row   (acc_rdata),
-      .in_weight(read_side.weight),
-      .in_side  (lane_side_t'({read_side.half, read_side.nan, read_side.zero})),
-      .out_valid(round_valid),
-      .out_row  (round_row),
-      .out_side (round_side)
+      .clear    (clear),
+      .in_valid (read_valid[AccReadLatency-1]),
+      .in_a     (lane_a),
+      .in_b     (lane_b),
+      .in_bf16  (lane_side.bf16),
+      .in_side  (lane_side.lane),
+      .out_valid(out_valid),
+      .out_word (out_word),
+      .out_bf16 (out_bf16),
+      .out_side (out_side)
   );
 
+  // WEIGHT RESULTS
+  assign result_valid = out_valid && out_side.weight_op;
+  assign result_head  = out_side.head;
+  assign result_value = out_word[0];
+
+  // STORE WRITES
+  logic body_write;
+  logic [1:0] chunk;
+  logic chunk_last;
+  logic [SlotWidth-1:0] write_slot;
+  fp32_t [Lanes-1:0] body_word;
+  logic [HalfWidth-1:0] fp32_chunk;
+  logic [QuarterWidth-1:0] bf16_chunk;
+
+  assign body_write = out_valid && !out_side.weight_op;
+  assign chunk_last = out_bf16 ? (chunk == 2'd3) : (chunk == 2'd1);
+
   always_comb begin
-    for (int lane = 0; lane < AccPerRow; lane++) begin
-      if (round_side.nan) begin
-        bf16_row[lane] = Bf16QuietNan;
-      end else if (round_side.zero) begin
-        bf16_row[lane] = Bf16Zero;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (out_side.nan) begin
+        body_word[lane] = out_bf16 ? fp32_t'(Bf16QuietNan) : Fp32QuietNan;
+      end else if (out_side.zero) begin
+        body_word[lane] = Fp32PosZero;
       end else begin
-        bf16_row[lane] = round_row[lane];
+        body_word[lane] = out_word[lane];
       end
+      fp32_chunk[32*lane+:32] = body_word[lane];
+      bf16_chunk[16*lane+:16] = body_word[lane][15:0];
     end
   end
 
-  // Rows pair up into beats, and a pair never straddles two heads.
   always_ff @(posedge clk) begin
-    if (round_valid && !round_side.half) low_half <= bf16_row;
-  end
-
-  // BEAT QUEUE
-  always_comb begin
-    push = 1'b0;
-    push_data = '0;
-    if (header_push) begin
-      push = 1'b1;
-      if (header_index == HeaderWidth'(0)) push_data = header_m;
-      if (header_index == HeaderWidth'(1)) push_data = header_l;
-    end else if (&mul_valid) begin
-      push = 1'b1;
-      push_data = partial_row;
-    end else if (round_valid && round_side.half) begin
-      push = 1'b1;
-      push_data = {bf16_row, low_half};
-    end
-  end
-
-  always_comb begin
-    push_nan = 1'b0;
-    if (partial) begin
-      for (int word = 0; word < AccPerRow; word++) begin
-        push_nan |= (push_data[32*word+23+:8] == 8'hFF) && (push_data[32*word+:23] != '0);
-      end
+    if (!rst_n || clear) begin
+      chunk      <= '0;
+      write_slot <= '0;
     end else begin
-      for (int half = 0; half < 2 * AccPerRow; half++) begin
-        push_nan |= (push_data[16*half+7+:8] == 8'hFF) && (push_data[16*half+:7] != '0);
+      if (body_write) chunk <= chunk_last ? '0 : chunk + 1'b1;
+      if (beat_done) write_slot <= write_slot + 1'b1;
+    end
+  end
+
+  assign store_we   = header_write || body_write;
+  assign store_slot = write_slot;
+  assign beat_done  = (header_write && header_last) || (body_write && chunk_last);
+
+  // Header words are written before the body starts, so the registered body flag
+  // selects the write data.
+  always_comb begin
+    if (!body_active) begin
+      store_wdata = {(DataWidth / 32) {header_words ? header_word_q : Fp32PosZero}};
+      store_wmask = header_words ? (data_t'(32'hFFFF_FFFF) << (32 * header_count[2:0])) : '1;
+    end else if (out_bf16) begin
+      store_wdata = {(DataWidth / QuarterWidth) {bf16_chunk}};
+      store_wmask = data_t'({QuarterWidth{1'b1}}) << (QuarterWidth * chunk);
+    end else begin
+      store_wdata = {2{fp32_chunk}};
+      store_wmask = data_t'({HalfWidth{1'b1}}) << (HalfWidth * chunk[0]);
+    end
+  end
+
+  // NAN FLAG
+  logic write_nan;
+
+  always_comb begin
+    write_nan = 1'b0;
+    if (!body_active) begin
+      write_nan = header_words && (header_word_q[30:23] == 8'hFF) && (header_word_q[22:0] != '0);
+    end else begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (out_bf16) begin
+          write_nan |= (body_word[lane][14:7] == 8'hFF) && (body_word[lane][6:0] != '0);
+        end else begin
+          write_nan |= (body_word[lane][30:23] == 8'hFF) && (body_word[lane][22:0] != '0);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!rst_n || clear) begin
       nan_seen <= 1'b0;
-    end else if (push && push_nan) begin
+    end else if (store_we && write_nan) begin
       nan_seen <= 1'b1;
     end
   end
-
-  rpa_fifo #(
-      .Depth(FifoDepth),
-      .Width(DataWidth)
-  ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (unused_fifo_ready),
-      .in_data  (push_data),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_data),
-      .count    (unused_fifo_count)
-  );
 
 endmodule

@@ -1,99 +1,80 @@
-// Per-head output weight: the reciprocal of the head sum, times the value scale for attention.
+// Per-head output weights: reciprocals of the head sums, scaled through the lanes for attention.
 module rpa_wb_weight
   import rpa_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 clear,
-    input  logic                 start,
-    input  logic  [NumHeads-1:0] need,    // heads whose output is a product
-    input  fp32_t [NumHeads-1:0] sum,
-    input  logic                 scaled,  // multiply by the value scale
-    input  fp32_t                scale,
-    output fp32_t [NumHeads-1:0] weight,
-    output logic  [NumHeads-1:0] ready,
-    output logic                 idle
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic start,
+    input logic scaled,  // attention: the reciprocal is multiplied by the value scale
+    input logic [NumHeads-1:0] need,  // heads whose output is a product
+    input fp32_t [NumHeads-1:0] sum,
+
+    // MERGE WEIGHTS
+    output logic  write_valid,
+    output head_t write_head,
+    output fp32_t write_value,
+
+    // RECIPROCALS FOR THE VALUE SCALE PRODUCT
+    output logic  op_valid,
+    input  logic  op_ready,
+    output head_t op_head,
+    output fp32_t op_value
 );
 
   logic running;
   logic [HeadWidth:0] head;
-  logic [NumHeads-1:0] pending;
+  head_t current;
   head_t recip_head;
-  head_t [Fp32MulLatency-1:0] scale_head;
-  head_t scaled_head;
-  logic recip_in_valid;
+  logic issue;
   logic recip_in_ready;
   logic recip_out_valid;
+  logic recip_out_ready;
   fp32_t recip_value;
-  logic scale_out_valid;
-  fp32_t scaled_value;
-  head_t current;
 
   assign current = head_t'(head);
-  assign recip_in_valid = running && need[current] && recip_in_ready;
+  assign issue   = running && need[current] && recip_in_ready;
 
   // HEAD SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       running <= 1'b0;
       head    <= '0;
-      pending <= '0;
-      ready   <= '0;
-    end else begin
-      if (start) begin
-        running <= 1'b1;
-        head    <= '0;
-        pending <= need;
-        ready   <= ~need;
-      end else if (running && (!need[current] || recip_in_ready)) begin
-        head <= head + 1'b1;
-        if (head == (HeadWidth + 1)'(NumHeads - 1)) running <= 1'b0;
-      end
-
-      if (recip_out_valid && !scaled) begin
-        ready[recip_head]   <= 1'b1;
-        pending[recip_head] <= 1'b0;
-      end
-      if (scale_out_valid) begin
-        ready[scaled_head]   <= 1'b1;
-        pending[scaled_head] <= 1'b0;
-      end
+    end else if (start) begin
+      running <= 1'b1;
+      head    <= '0;
+    end else if (running && (!need[current] || recip_in_ready)) begin
+      head <= head + 1'b1;
+      if (head == (HeadWidth + 1)'(NumHeads - 1)) running <= 1'b0;
     end
   end
 
-  // Carry the head index down the multiply pipeline, because a zero or
-  // infinite sum leaves the reciprocal in two cycles and overtakes it.
   always_ff @(posedge clk) begin
-    if (recip_in_valid) recip_head <= current;
-    scale_head <= {scale_head[Fp32MulLatency-2:0], recip_head};
-    if (recip_out_valid && !scaled) weight[recip_head] <= recip_value;
-    if (scale_out_valid) weight[scaled_head] <= scaled_value;
+    if (issue) recip_head <= current;
   end
-
-  assign scaled_head = scale_head[Fp32MulLatency-1];
-
-  assign idle = !running && (pending == '0);
 
   // RECIPROCAL
   rpa_wb_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (recip_in_valid),
+      .clear    (clear),
+      .in_valid (issue),
       .in_ready (recip_in_ready),
       .in_value (sum[current]),
       .out_valid(recip_out_valid),
+      .out_ready(recip_out_ready),
       .out_value(recip_value)
   );
 
-  // VALUE SCALE
-  rpa_fp32_mul u_scale (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (recip_out_valid && scaled),
-      .a        (scale),
-      .b        (recip_value),
-      .out_valid(scale_out_valid),
-      .result   (scaled_value)
-  );
+  assign recip_out_ready = scaled ? op_ready : 1'b1;
+
+  assign write_valid = recip_out_valid && !scaled;
+  assign write_head = recip_head;
+  assign write_value = recip_value;
+
+  assign op_valid = recip_out_valid && scaled;
+  assign op_head = recip_head;
+  assign op_value = recip_value;
 
 endmodule

@@ -17,14 +17,19 @@ module tb_writeback;
     input int unsigned w
   );
 
-  localparam int unsigned CycleLimit = 3_000_000;
+  localparam int unsigned CycleLimit = 4_000_000;
   localparam int unsigned AddLatency = 4;
   localparam int unsigned RandomJobs = 40;
   localparam longint unsigned AddrMask = (64'd1 << AddrWidth) - 1;
 
+  // Output of 1,024 BF16 elements at four a cycle, plus the read, lane, store and bus pipelines
+  localparam int unsigned TailLimit = 256 + 40;
+
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic sweep_rst_n = 1'b0;  // the sub-module sweeps see the first reset only
+  int   epoch = 0;  // incremented by every reset in mid-traffic
 
   always #5 clk = ~clk;
 
@@ -81,8 +86,19 @@ module tb_writeback;
   );
 
   // JOB DESCRIPTION
+  typedef enum int {
+    RUN_CHECKED,
+    RUN_RESET_IN_MERGE,   // reset after some body rows of a merge were added
+    RUN_RESET_IN_OUTPUT,  // reset after some output beats were written
+    RUN_RESET_IN_HEADER   // reset while a partial header waits for the end event
+  } run_e;
+
   class Job;
     int index;
+    int epoch;
+    run_e run = RUN_CHECKED;
+    bit measure = 0;  // head state well ahead of the end event and no bus backpressure
+    bit stall = 0;  // long stalls of the W channel and slow write responses
     op_e op;
     int heads;
     bit dim128;
@@ -136,6 +152,10 @@ module tb_writeback;
   int checked_jobs = 0;
   int write_error_jobs = 0;
   int abort_jobs = 0;
+  int reset_runs = 0;
+  int store_full_cycles = 0;  // cycles with every beat slot of the store taken
+  int checked_shape[3][NumHeads+1][2];  // op, G, d = 128
+  int checked_merge_count[MaxPartials+1];
 
   // VALUE GENERATORS
   function automatic int unsigned fp32_bits(int sign, int field, int unsigned frac);
@@ -299,6 +319,7 @@ module tb_writeback;
     Job job;
     job = new();
     job.index = jobs.size();
+    job.epoch = build_epoch;
     job.tag = tag_t'(job.index + 3);
     job.op = op;
     job.heads = heads;
@@ -465,6 +486,29 @@ module tb_writeback;
   endtask
 
   // JOB LIST
+  int build_epoch = 0;
+
+  function automatic longint unsigned random_base(op_e op);
+    longint unsigned base;
+    base = {$urandom_range(0, 255), $urandom} & ~64'hFF;
+    if (op != OP_ATTN_PARTIAL && $urandom_range(0, 1) == 1) base += 128;
+    return base;
+  endfunction
+
+  // A job during which the block is reset. Later jobs belong to the next epoch.
+  task automatic add_reset_run(op_e op, run_e run, int heads, bit dim128);
+    Job job;
+    job = new_job(op, heads, dim128, random_base(op));
+    job.run = run;
+    fill_heads(job, -1, -1, -1);
+    if (op == OP_MERGE) begin
+      job.part_count = 4;
+      fill_records(job);
+    end
+    finish_job(job);
+    build_epoch++;
+  endtask
+
   task automatic build_jobs();
     Job job;
 
@@ -537,6 +581,43 @@ module tb_writeback;
     job.record_l[2][1] = 32'h7F00_0000;
     finish_job(job);
 
+    // Every record of a head empty, and every record poisoned
+    job = new_job(OP_MERGE, 2, 1, 64'h00_000F_0000);
+    job.part_count = 5;
+    fill_heads(job, -1, -1, -1);
+    fill_records(job);
+    for (int record = 0; record < 5; record++) begin
+      job.record_m[record][0] = 32'hFF80_0000;
+      job.record_l[record][0] = 32'h0000_0000;
+      job.record_m[record][1] = 32'h7FC0_0000;
+      job.record_l[record][1] = 32'h7FC0_0000;
+    end
+    finish_job(job);
+
+    // Value scale of exactly one
+    job = new_job(OP_ATTN_NORM, 2, 1, 64'h00_0010_0000);
+    fill_heads(job, -1, -1, -1);
+    job.v_scale = 32'h3F80_0000;
+    finish_job(job);
+
+    job = new_job(OP_ATTN_PARTIAL, 2, 0, 64'h00_0010_1000);
+    fill_heads(job, -1, -1, -1);
+    job.v_scale = 32'h3F80_0000;
+    finish_job(job);
+
+    // A full store of output beats behind a stalled W channel
+    job = new_job(OP_ATTN_PARTIAL, 8, 1, 64'h00_0012_0000);
+    job.stall = 1;
+    fill_heads(job, -1, -1, -1);
+    finish_job(job);
+
+    job = new_job(OP_MERGE, 8, 1, 64'h00_0013_0080);
+    job.stall = 1;
+    job.part_count = 3;
+    fill_heads(job, -1, -1, -1);
+    fill_records(job);
+    finish_job(job);
+
     // Write errors: every burst is still written
     job = new_job(OP_ATTN_NORM, 8, 1, 64'h00_0005_0080);
     fill_heads(job, -1, -1, -1);
@@ -576,18 +657,97 @@ module tb_writeback;
     job.head_mark = MARK_ABORT;
     finish_job(job);
 
+    job = new_job(OP_MERGE, 3, 1, 64'h00_0011_0000);
+    job.part_count = 7;
+    fill_heads(job, -1, -1, -1);
+    fill_records(job);
+    job.event_mark = MARK_ABORT;
+    finish_job(job);
+
+    // Every G at both d, for both attention outputs
+    for (int heads = 1; heads <= NumHeads; heads++) begin
+      for (int dim128 = 0; dim128 < 2; dim128++) begin
+        job = new_job(OP_ATTN_NORM, heads, dim128[0], random_base(OP_ATTN_NORM));
+        job.stall = heads[0];
+        fill_heads(job, -1, (heads > 2) ? 1 : -1, -1);
+        finish_job(job);
+        job = new_job(OP_ATTN_PARTIAL, heads, dim128[0], random_base(OP_ATTN_PARTIAL));
+        job.stall = !heads[0];
+        fill_heads(job, (heads > 1) ? heads - 1 : -1, -1, -1);
+        finish_job(job);
+      end
+    end
+
+    // Merges of every record count
+    for (int count = 1; count <= MaxPartials; count++) begin
+      int heads;
+      heads = $urandom_range(1, 8);
+      job = new_job(OP_MERGE, heads, count[0], random_base(OP_MERGE));
+      job.part_count = count;
+      fill_heads(job, -1, -1, -1);
+      fill_records(job, ($urandom_range(0, 3) == 0) ? $urandom_range(0, heads - 1) : -1);
+      finish_job(job);
+    end
+
+    // Output tails, measured from the accumulator end event or the last merge add
+    job = new_job(OP_ATTN_NORM, 8, 1, 64'h00_0020_0000);
+    job.measure = 1;
+    fill_heads(job, -1, -1, -1);
+    finish_job(job);
+
+    job = new_job(OP_ATTN_NORM, 8, 0, 64'h00_0021_0000);
+    job.measure = 1;
+    fill_heads(job, -1, -1, -1);
+    finish_job(job);
+
+    job = new_job(OP_ATTN_PARTIAL, 8, 1, 64'h00_0022_0000);
+    job.measure = 1;
+    fill_heads(job, -1, -1, -1);
+    finish_job(job);
+
+    job = new_job(OP_MERGE, 8, 1, 64'h00_0023_0000);
+    job.measure = 1;
+    job.part_count = 2;
+    fill_heads(job, -1, -1, -1);
+    fill_records(job);
+    for (int record = 0; record < 2; record++) begin
+      for (int head = 0; head < NumHeads; head++) begin
+        job.record_m[record][head] = 32'h4120_0000;
+        job.record_l[record][head] = 32'h4000_0000;
+      end
+    end
+    finish_job(job);
+
+    // Resets in mid-traffic, each followed at once by a checked job
+    add_reset_run(OP_MERGE, RUN_RESET_IN_MERGE, 4, 1);
+    job = new_job(OP_ATTN_NORM, 6, 1, random_base(OP_ATTN_NORM));
+    fill_heads(job, -1, -1, -1);
+    finish_job(job);
+
+    add_reset_run(OP_ATTN_NORM, RUN_RESET_IN_OUTPUT, 8, 1);
+    job = new_job(OP_MERGE, 5, 0, random_base(OP_MERGE));
+    job.part_count = 9;
+    fill_heads(job, -1, -1, -1);
+    fill_records(job);
+    finish_job(job);
+
+    add_reset_run(OP_ATTN_PARTIAL, RUN_RESET_IN_HEADER, 3, 0);
+    job = new_job(OP_ATTN_PARTIAL, 8, 1, random_base(OP_ATTN_PARTIAL));
+    fill_heads(job, 2, 5, -1);
+    finish_job(job);
+
+    add_reset_run(OP_ATTN_PARTIAL, RUN_RESET_IN_OUTPUT, 8, 0);
+
     // Random jobs
     for (int count = 0; count < RandomJobs; count++) begin
       op_e op;
-      int heads;
-      longint unsigned base;
-      int pick;
+      int  heads;
+      int  pick;
       pick = $urandom_range(0, 2);
       op = (pick == 0) ? OP_ATTN_NORM : (pick == 1) ? OP_ATTN_PARTIAL : OP_MERGE;
       heads = $urandom_range(1, 8);
-      base = {$urandom_range(0, 255), $urandom} & ~64'hFF;
-      if (op != OP_ATTN_PARTIAL && $urandom_range(0, 1) == 1) base += 128;
-      job = new_job(op, heads, $urandom_range(0, 1) == 1, base);
+      job = new_job(op, heads, $urandom_range(0, 1) == 1, random_base(op));
+      job.stall = ($urandom_range(0, 3) == 0);
       fill_heads(job, ($urandom_range(0, 3) == 0) ? $urandom_range(0, heads - 1) : -1,
                  ($urandom_range(0, 3) == 0) ? $urandom_range(0, heads - 1) : -1, ($urandom_range(
                  0, 5) == 0) ? $urandom_range(0, heads - 1) : -1);
@@ -617,8 +777,16 @@ module tb_writeback;
   int cycle = 0;
   int abort_cycle = -1;
   int late_adds = 0;
+  int adds_seen = 0;
+  int last_add_cycle = 0;
+  int event_cycle = 0;
+  int add_ready_percent = 70;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_stream.free_slots == 0) store_full_cycles++;
+  end
 
   always @(posedge clk) begin
     if (acc.ren) begin
@@ -629,34 +797,46 @@ module tb_writeback;
   end
 
   always @(posedge clk) begin
-    acc.aready <= rst_n && ($urandom_range(0, 99) < 70);
-    if (rst_n && acc.avalid && acc.aready) begin
-      add_due.push_back(cycle + AddLatency);
-      add_rows.push_back(acc.arow);
-      add_inputs.push_back(acc.adata);
-      add_shifts.push_back(acc.ashift);
-      add_fresh.push_back(acc.afresh);
-      if (abort_cycle >= 0 && cycle >= abort_cycle) late_adds++;
-    end
-    if (add_due.size() != 0 && add_due[0] <= cycle) begin
-      for (int lane = 0; lane < AccPerRow; lane++) begin
-        acc_memory[add_rows[0]][lane] = rpa_dpi_scale_add(
-          add_fresh[0] ? 32'h0 : acc_memory[add_rows[0]][lane],
-          0,
-          add_inputs[0][32*lane+:32],
-          32'(add_shifts[0])
-        );
+    acc.aready <= rst_n && ($urandom_range(0, 99) < add_ready_percent);
+    if (!rst_n) begin
+      add_due.delete();
+      add_rows.delete();
+      add_inputs.delete();
+      add_shifts.delete();
+      add_fresh.delete();
+    end else begin
+      if (acc.avalid && acc.aready) begin
+        add_due.push_back(cycle + AddLatency);
+        add_rows.push_back(acc.arow);
+        add_inputs.push_back(acc.adata);
+        add_shifts.push_back(acc.ashift);
+        add_fresh.push_back(acc.afresh);
+        adds_seen++;
+        last_add_cycle = cycle;
+        if (abort_cycle >= 0 && cycle >= abort_cycle) late_adds++;
       end
-      void'(add_due.pop_front());
-      void'(add_rows.pop_front());
-      void'(add_inputs.pop_front());
-      void'(add_shifts.pop_front());
-      void'(add_fresh.pop_front());
+      if (add_due.size() != 0 && add_due[0] <= cycle) begin
+        for (int lane = 0; lane < AccPerRow; lane++) begin
+          acc_memory[add_rows[0]][lane] = rpa_dpi_scale_add(
+            add_fresh[0] ? 32'h0 : acc_memory[add_rows[0]][lane],
+            0,
+            add_inputs[0][32*lane+:32],
+            32'(add_shifts[0])
+          );
+        end
+        void'(add_due.pop_front());
+        void'(add_rows.pop_front());
+        void'(add_inputs.pop_front());
+        void'(add_shifts.pop_front());
+        void'(add_fresh.pop_front());
+      end
     end
     acc.busy <= rst_n && (add_due.size() != 0);
   end
 
   // AXI WRITE SLAVE
+  // A reset of the block resets its port of the interconnect too, which drops
+  // every outstanding write.
   longint unsigned aw_addr[$];
   int aw_len[$];
   int aw_job_burst[$];
@@ -666,74 +846,108 @@ module tb_writeback;
   byte unsigned written[longint unsigned];
   int total_bursts = 0;
   int burst_base = 0;
+  int w_beats_seen = 0;
+  int aw_ready_percent = 60;
+  int w_ready_percent = 75;
+  int b_delay_max = 12;
+  int stall_percent = 0;
+  int stall_left = 0;
   Job current_job;
 
   always @(posedge clk) begin
-    awready <= rst_n && ($urandom_range(0, 99) < 60);
-    wready  <= rst_n && ($urandom_range(0, 99) < 75);
-    if (rst_n && awvalid && awready) begin
-      aw_addr.push_back(64'(awaddr));
-      aw_len.push_back(32'(awlen));
-      aw_job_burst.push_back(total_bursts);
-      total_bursts <= total_bursts + 1;
+    awready <= rst_n && ($urandom_range(0, 99) < aw_ready_percent);
+    wready  <= rst_n && (stall_left == 0) && ($urandom_range(0, 99) < w_ready_percent);
+    if (stall_left != 0) begin
+      stall_left <= stall_left - 1;
+    end else if ($urandom_range(0, 999) < 10 * stall_percent) begin
+      stall_left <= $urandom_range(20, 150);
     end
-    if (rst_n && wvalid && wready) begin
-      if (aw_addr.size() == 0) begin
-        $error("W beat without an accepted AW");
-        errors++;
-      end else begin
-        longint unsigned address;
-        address = aw_addr[0] + 32 * beat_in_burst;
-        for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
-          longint unsigned at;
-          at = (address + 64'(byte_index)) & AddrMask;
-          if (written.exists(at)) begin
-            $error("byte %h written twice", at);
+    if (!rst_n) begin
+      aw_addr.delete();
+      aw_len.delete();
+      aw_job_burst.delete();
+      b_due.delete();
+      b_resp.delete();
+      written.delete();
+      beat_in_burst = 0;
+      bvalid <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_addr.push_back(64'(awaddr));
+        aw_len.push_back(32'(awlen));
+        aw_job_burst.push_back(total_bursts);
+        total_bursts <= total_bursts + 1;
+      end
+      if (wvalid && wready) begin
+        w_beats_seen++;
+        if (aw_addr.size() == 0) begin
+          $error("W beat without an accepted AW");
+          errors++;
+        end else begin
+          longint unsigned address;
+          address = aw_addr[0] + 32 * beat_in_burst;
+          for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+            longint unsigned at;
+            at = (address + 64'(byte_index)) & AddrMask;
+            if (written.exists(at)) begin
+              $error("byte %h written twice", at);
+              errors++;
+            end
+            written[at] = wdata[8*byte_index+:8];
+          end
+          if (wlast != (beat_in_burst == aw_len[0])) begin
+            $error("wlast %0d on beat %0d of a %0d-beat burst", wlast, beat_in_burst,
+                   aw_len[0] + 1);
             errors++;
           end
-          written[at] = wdata[8*byte_index+:8];
-        end
-        if (wlast != (beat_in_burst == aw_len[0])) begin
-          $error("wlast %0d on beat %0d of a %0d-beat burst", wlast, beat_in_burst, aw_len[0] + 1);
-          errors++;
-        end
-        if (beat_in_burst == aw_len[0]) begin
-          bit inject;
-          inject = current_job != null && aw_job_burst[0] == burst_base + current_job.error_burst;
-          b_due.push_back(cycle + $urandom_range(1, 12));
-          b_resp.push_back(inject ? current_job.error_resp : 2'b00);
-          beat_in_burst = 0;
-          void'(aw_addr.pop_front());
-          void'(aw_len.pop_front());
-          void'(aw_job_burst.pop_front());
-        end else begin
-          beat_in_burst++;
+          if (beat_in_burst == aw_len[0]) begin
+            bit inject;
+            inject = current_job != null && aw_job_burst[0] == burst_base + current_job.error_burst;
+            b_due.push_back(cycle + $urandom_range(1, b_delay_max));
+            b_resp.push_back(inject ? current_job.error_resp : 2'b00);
+            beat_in_burst = 0;
+            void'(aw_addr.pop_front());
+            void'(aw_len.pop_front());
+            void'(aw_job_burst.pop_front());
+          end else begin
+            beat_in_burst++;
+          end
         end
       end
+      if (bvalid && bready) begin
+        void'(b_due.pop_front());
+        void'(b_resp.pop_front());
+        bvalid <= 1'b0;
+      end else if (!bvalid && b_due.size() != 0 && b_due[0] <= cycle) begin
+        bvalid <= 1'b1;
+        bresp  <= b_resp[0];
+      end
     end
-    if (rst_n && bvalid && bready) begin
-      void'(b_due.pop_front());
-      void'(b_resp.pop_front());
-      bvalid <= 1'b0;
-    end else if (!bvalid && b_due.size() != 0 && b_due[0] <= cycle) begin
-      bvalid <= 1'b1;
-      bresp  <= b_resp[0];
-    end
-    if (!rst_n) bvalid <= 1'b0;
   end
 
   assign bid = '0;
 
   // Drivers change their signals at the falling edge and sample them there
   // once they have settled, then step past the rising edge of the transfer.
-  task automatic wait_ready(ref logic ready);
+  // A reset in mid-traffic ends the wait without a transfer.
+  task automatic wait_ready(ref logic ready, input int job_epoch, output bit taken);
+    taken = 1'b0;
     #1;
-    while (!ready) begin
+    while (!ready && epoch == job_epoch) begin
       @(negedge clk);
       #1;
     end
+    if (epoch != job_epoch) return;
+    taken = 1'b1;
     @(posedge clk);
     @(negedge clk);
+  endtask
+
+  // Jobs of an epoch that a reset has ended are skipped, and jobs after a reset
+  // wait for it.
+  task automatic wait_epoch(Job job, output bit skip);
+    skip = (job.epoch < epoch);
+    while (job.epoch > epoch || !rst_n) @(negedge clk);
   endtask
 
   // HEAD STATE DRIVER
@@ -743,12 +957,16 @@ module tb_writeback;
     @(negedge clk);
     foreach (jobs[index]) begin
       Job job;
+      bit skip;
+      bit taken;
       runmax_t [NumHeads-1:0] runmax;
       fp32_t [NumHeads-1:0] sums;
       logic [NumHeads-1:0] empty;
       logic [NumHeads-1:0] poison;
       job = jobs[index];
-      repeat ($urandom_range(0, 40)) @(negedge clk);
+      wait_epoch(job, skip);
+      if (skip) continue;
+      if (!job.measure) repeat ($urandom_range(0, 40)) @(negedge clk);
       for (int head = 0; head < NumHeads; head++) begin
         runmax[head] = job.runmax[head];
         sums[head]   = job.head_sum[head];
@@ -762,9 +980,9 @@ module tb_writeback;
       head_state.sum = sums;
       head_state.empty = empty;
       head_state.poison = poison;
-      wait_ready(head_state.ready);
+      wait_ready(head_state.ready, job.epoch, taken);
       head_state.valid = 1'b0;
-      if (job.head_mark == MARK_ABORT && abort_cycle < 0) abort_cycle = cycle;
+      if (taken && job.head_mark == MARK_ABORT && abort_cycle < 0) abort_cycle = cycle;
     end
   end
 
@@ -777,34 +995,47 @@ module tb_writeback;
     @(negedge clk);
     foreach (jobs[index]) begin
       Job job;
+      bit skip;
+      bit taken;
+      int delay;
       job = jobs[index];
-      while (!(compute_job.active && compute_job.tag == job.tag)) @(negedge clk);
+      wait_epoch(job, skip);
+      if (skip) continue;
+      while (!(compute_job.active && compute_job.tag == job.tag) && epoch == job.epoch) begin
+        @(negedge clk);
+      end
+      if (epoch != job.epoch) continue;
       for (int row = 0; row < AccRows; row++) begin
         for (int lane = 0; lane < AccPerRow; lane++) begin
           acc_memory[row][lane] = (job.op == OP_MERGE) ? random_element() : job.acc_rows[row][lane];
         end
       end
-      repeat ($urandom_range(0, 60)) @(negedge clk);
+      delay = job.measure ? 200 : (job.run == RUN_RESET_IN_HEADER) ? 2000 : $urandom_range(0, 60);
+      for (int wait_cycle = 0; wait_cycle < delay && epoch == job.epoch; wait_cycle++) begin
+        @(negedge clk);
+      end
+      if (epoch != job.epoch) continue;
       acc.evalid = 1'b1;
       acc.emark  = job.event_mark;
       acc.etag   = job.tag;
-      wait_ready(acc.eready);
+      wait_ready(acc.eready, job.epoch, taken);
       acc.evalid = 1'b0;
-      if (job.event_mark == MARK_ABORT && abort_cycle < 0) abort_cycle = cycle;
+      if (taken) event_cycle = cycle;
+      if (taken && job.event_mark == MARK_ABORT && abort_cycle < 0) abort_cycle = cycle;
     end
   end
 
   // PARTIAL STREAM DRIVER
-  task automatic send_beat(mark_e mark, tag_t tag, data_t data);
-    if ($urandom_range(0, 3) == 0) begin
+  task automatic send_beat(Job job, mark_e mark, data_t data, output bit taken);
+    if (!job.measure && $urandom_range(0, 3) == 0) begin
       partial_in.valid = 1'b0;
       repeat ($urandom_range(1, 4)) @(negedge clk);
     end
     partial_in.valid = 1'b1;
     partial_in.mark  = mark;
-    partial_in.tag   = tag;
+    partial_in.tag   = job.tag;
     partial_in.data  = data;
-    wait_ready(partial_in.ready);
+    wait_ready(partial_in.ready, job.epoch, taken);
     partial_in.valid = 1'b0;
   endtask
 
@@ -814,42 +1045,49 @@ module tb_writeback;
     @(negedge clk);
     foreach (jobs[index]) begin
       Job job;
+      bit skip;
+      bit taken;
       int sent;
-      job  = jobs[index];
-      sent = 0;
+      job = jobs[index];
+      wait_epoch(job, skip);
+      if (skip) continue;
+      sent  = 0;
+      taken = 1'b1;
       if (job.op == OP_MERGE) begin
-        for (int record = 0; record < job.part_count; record++) begin
+        for (int record = 0; record < job.part_count && taken; record++) begin
           data_t m_beat;
           data_t l_beat;
           for (int head = 0; head < NumHeads; head++) begin
             m_beat[32*head+:32] = job.record_m[record][head];
             l_beat[32*head+:32] = job.record_l[record][head];
           end
-          if (job.partial_mark != MARK_ABORT || sent < job.abort_after_beats)
-            send_beat(MARK_DATA, job.tag, m_beat);
+          if (job.partial_mark != MARK_ABORT || sent < job.abort_after_beats) begin
+            send_beat(job, MARK_DATA, m_beat, taken);
+          end
           sent++;
-          if (job.partial_mark != MARK_ABORT || sent < job.abort_after_beats)
-            send_beat(MARK_DATA, job.tag, l_beat);
+          if (taken && (job.partial_mark != MARK_ABORT || sent < job.abort_after_beats)) begin
+            send_beat(job, MARK_DATA, l_beat, taken);
+          end
           sent++;
         end
-        for (int record = 0; record < job.part_count; record++) begin
-          for (int row = 0; row < job.rows(); row++) begin
+        for (int record = 0; record < job.part_count && taken; record++) begin
+          for (int row = 0; row < job.rows() && taken; row++) begin
             data_t beat;
             for (int lane = 0; lane < AccPerRow; lane++) begin
               beat[32*lane+:32] = job.record_body[record][row][lane];
             end
             if (job.partial_mark != MARK_ABORT || sent < job.abort_after_beats) begin
-              send_beat(MARK_DATA, job.tag, beat);
+              send_beat(job, MARK_DATA, beat, taken);
             end
             sent++;
           end
         end
       end
-      send_beat(job.partial_mark, job.tag, '0);
+      if (taken) send_beat(job, job.partial_mark, '0, taken);
     end
   end
 
-  // COMPUTE JOB DRIVER AND CHECKS
+  // JOB CHECKS
   task automatic check_job(Job job, err_e err, bit nan);
     int job_errors;
     job_errors = 0;
@@ -861,8 +1099,8 @@ module tb_writeback;
       $error("job %0d: done_nan %0d, expected %0d", job.index, nan, job.expect_nan);
       job_errors++;
     end
-    // Only the two adds already queued may follow an abort on another input
-    if (late_adds > 2) begin
+    // Only an add already offered may follow an abort on another input
+    if (late_adds > 1) begin
       $error("job %0d: %0d merge adds after an abort", job.index, late_adds);
       job_errors++;
     end
@@ -898,11 +1136,52 @@ module tb_writeback;
     end
     written.delete();
     errors += job_errors;
-    if (job_errors == 0) checked_jobs++;
+    if (job_errors == 0) begin
+      checked_jobs++;
+      if (!job.aborted() && job.error_burst < 0) begin
+        checked_shape[job.op][job.heads][job.dim128]++;
+        if (job.op == OP_MERGE) checked_merge_count[job.part_count]++;
+      end
+    end
     if (job.expect_err == ERR_WRITE) write_error_jobs++;
     if (job.aborted()) abort_jobs++;
   endtask
 
+  // The block is reset for a few cycles while the job runs. Every output that
+  // starts a transfer must be low from the first reset edge on.
+  task automatic reset_block();
+    @(negedge clk);
+    rst_n = 1'b0;
+    epoch++;
+    compute_job.active = 1'b0;
+    #1;
+    if (awvalid || wvalid || bready) begin
+      $error("AXI valid or ready outputs high in the first reset cycle");
+      errors++;
+    end
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      if (awvalid || wvalid || bready || compute_job.done || head_state.ready || partial_in.ready
+          || acc.avalid || acc.eready || acc.ren) begin
+        $error("an output is active during reset");
+        errors++;
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_runs++;
+  endtask
+
+  task automatic set_bus(bit quiet, bit stall);
+    aw_ready_percent  = quiet ? 100 : stall ? 30 : 60;
+    w_ready_percent   = quiet ? 100 : 75;
+    b_delay_max       = quiet ? 2 : stall ? 90 : 12;
+    stall_percent     = stall ? 4 : 0;
+    add_ready_percent = quiet ? 100 : 70;
+  endtask
+
+  // JOB SEQUENCER
   initial begin
     compute_job.active = 1'b0;
     compute_job.tag = '0;
@@ -910,6 +1189,7 @@ module tb_writeback;
     build_jobs();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    sweep_rst_n = 1'b1;
     repeat (3) @(negedge clk);
     foreach (jobs[index]) begin
       Job job;
@@ -922,35 +1202,100 @@ module tb_writeback;
       desc.v_scale = job.v_scale;
       desc.out_addr = addr_t'(job.out_addr);
       desc.part_count = 5'(job.part_count);
+      set_bus(job.measure, job.stall);
       current_job = job;
       burst_base = total_bursts;
       abort_cycle = -1;
       late_adds = 0;
+      adds_seen = 0;
+      w_beats_seen = 0;
       compute_job.desc = desc;
       compute_job.tag = job.tag;
       compute_job.active = 1'b1;
-      wait_ready(compute_job.done);
-      check_job(job, compute_job.done_err, compute_job.done_nan);
-      compute_job.active = 1'b0;
-      repeat ($urandom_range(1, 3)) @(negedge clk);
+      case (job.run)
+        RUN_RESET_IN_MERGE: begin
+          while (adds_seen < 10) @(negedge clk);
+          reset_block();
+        end
+        RUN_RESET_IN_OUTPUT: begin
+          while (w_beats_seen < 3) @(negedge clk);
+          reset_block();
+        end
+        RUN_RESET_IN_HEADER: begin
+          repeat (150) @(negedge clk);
+          reset_block();
+        end
+        default: begin
+          #1;
+          while (!compute_job.done) begin
+            @(negedge clk);
+            #1;
+          end
+          check_job(job, compute_job.done_err, compute_job.done_nan);
+          if (job.measure) begin
+            int tail;
+            string from;
+            tail = cycle - ((job.op == OP_MERGE) ? last_add_cycle : event_cycle);
+            from = (job.op == OP_MERGE) ? "last merge add" : "accumulator end event";
+            $display("unit-writeback: tail of %s G %0d d %0d after the %s: %0d cycles",
+                     job.op.name(), job.heads, job.dim(), from, tail);
+            if (job.op == OP_ATTN_NORM && job.dim128 && tail > TailLimit) begin
+              $error("tail of %0d cycles at G = 8, d = 128 is over %0d", tail, TailLimit);
+              errors++;
+            end
+          end
+          @(negedge clk);
+          compute_job.active = 1'b0;
+          repeat ($urandom_range(1, 3)) @(negedge clk);
+        end
+      endcase
     end
-    while (recip_checked < RecipVectors || round_checked < RoundVectors) @(negedge clk);
+    set_bus(1'b0, 1'b0);
+    while (recip_checked < RecipVectors || lane_checked < LaneVectors) @(negedge clk);
+
+    // COVERAGE OF THE TEST PLAN
+    for (int heads = 1; heads <= NumHeads; heads++) begin
+      for (int dim128 = 0; dim128 < 2; dim128++) begin
+        if (checked_shape[OP_ATTN_NORM][heads][dim128] == 0
+            || checked_shape[OP_ATTN_PARTIAL][heads][dim128] == 0) begin
+          $error("no checked attention job at G %0d, d %0d", heads, (dim128 != 0) ? 128 : 64);
+          errors++;
+        end
+      end
+    end
+    for (int count = 1; count <= MaxPartials; count++) begin
+      if (checked_merge_count[count] == 0) begin
+        $error("no checked merge of %0d records", count);
+        errors++;
+      end
+    end
+    if (store_full_cycles == 0) begin
+      $error("the beat store never filled up");
+      errors++;
+    end
+    if (reset_runs != 4) begin
+      $error("%0d resets in mid-traffic, expected 4", reset_runs);
+      errors++;
+    end
+
     if (errors != 0) begin
       $fatal(1, "unit-writeback: FAIL, %0d errors over %0d jobs", errors, jobs.size());
     end
     $display(
-        "unit-writeback: PASS, %0d jobs (%0d with write errors, %0d aborted), %0d bytes checked",
-        checked_jobs, write_error_jobs, abort_jobs, checked_bytes);
-    $display("unit-writeback: %0d reciprocals and %0d BF16 products checked", recip_checked,
-             round_checked);
+        "unit-writeback: PASS, %0d jobs checked (%0d with write errors, %0d aborted), %0d resets, %0d bytes",
+        checked_jobs, write_error_jobs, abort_jobs, reset_runs, checked_bytes);
+    $display("unit-writeback: beat store full in %0d cycles", store_full_cycles);
+    $display("unit-writeback: %0d reciprocals and %0d lane products checked", recip_checked,
+             lane_checked);
     $finish;
   end
 
   // SUB-MODULE SWEEPS
-  // The reciprocal and the BF16 product are also driven directly, because a
-  // one-ulp error in a weight rarely shows in a BF16 output.
+  // The reciprocal and the lanes are also driven directly, because a one-ulp
+  // error in a weight rarely shows in a BF16 output.
   localparam int unsigned RecipVectors = 4000;
-  localparam int unsigned RoundVectors = 40000;
+  localparam int unsigned LaneVectors = 80000;
+  localparam int unsigned Lanes = 4;
 
   function automatic int unsigned sweep_operand();
     int pick;
@@ -975,16 +1320,18 @@ module tb_writeback;
 
   rpa_wb_recip u_recip_sweep (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (sweep_rst_n),
+      .clear    (1'b0),
       .in_valid (recip_in_valid),
       .in_ready (recip_in_ready),
       .in_value (recip_in_value),
       .out_valid(recip_out_valid),
+      .out_ready(1'b1),
       .out_value(recip_out_value)
   );
 
   initial begin
-    wait (rst_n);
+    wait (sweep_rst_n);
     @(negedge clk);
     for (int count = 0; count < RecipVectors; count++) begin
       recip_operand = sweep_operand();
@@ -993,9 +1340,15 @@ module tb_writeback;
           count[0],
           (count < 2) ? 31'h7F80_0000 : (count < 4) ? 31'd0 : (count < 6) ? 31'd1 : 31'h7F7F_FFFF
         };
+      if (count >= 8 && count < 16) recip_operand = {1'b0, 8'(count + 245), 23'h00_0000};
       recip_in_value = recip_operand;
       recip_in_valid = 1'b1;
-      wait_ready(recip_in_ready);
+      #1;
+      while (!recip_in_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
       recip_in_valid = 1'b0;
       while (!recip_out_valid) @(negedge clk);
       if (recip_out_value != rpa_dpi_recip(recip_operand)) begin
@@ -1010,77 +1363,90 @@ module tb_writeback;
     end
   end
 
-  logic round_in_valid = 1'b0;
-  data_t round_in_row;
-  fp32_t round_in_weight;
-  logic round_out_valid;
-  logic [AccPerRow-1:0][15:0] round_out_row;
-  logic [31:0] round_in_side;
-  logic [31:0] round_out_side;
-  data_t round_rows[$];
-  fp32_t round_weights[$];
-  int round_checked = 0;
+  logic lane_in_valid = 1'b0;
+  fp32_t [Lanes-1:0] lane_in_a;
+  fp32_t lane_in_b;
+  logic lane_in_bf16;
+  logic lane_out_valid;
+  fp32_t [Lanes-1:0] lane_out_word;
+  logic lane_out_bf16;
+  logic [31:0] lane_in_side;
+  logic [31:0] lane_out_side;
+  fp32_t [Lanes-1:0] lane_sent_a[$];
+  fp32_t lane_sent_b[$];
+  bit lane_sent_bf16[$];
+  int lane_checked = 0;
 
-  rpa_wb_round #(
+  rpa_wb_lanes #(
+      .Lanes    (Lanes),
       .SideWidth(32)
-  ) u_round_sweep (
+  ) u_lane_sweep (
       .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (round_in_valid),
-      .in_row   (round_in_row),
-      .in_weight(round_in_weight),
-      .in_side  (round_in_side),
-      .out_valid(round_out_valid),
-      .out_row  (round_out_row),
-      .out_side (round_out_side)
+      .rst_n    (sweep_rst_n),
+      .clear    (1'b0),
+      .in_valid (lane_in_valid),
+      .in_a     (lane_in_a),
+      .in_b     (lane_in_b),
+      .in_bf16  (lane_in_bf16),
+      .in_side  (lane_in_side),
+      .out_valid(lane_out_valid),
+      .out_word (lane_out_word),
+      .out_bf16 (lane_out_bf16),
+      .out_side (lane_out_side)
   );
 
+  // Some products are steered into the subnormal and overflow ranges of both formats.
   initial begin
-    wait (rst_n);
+    wait (sweep_rst_n);
     @(negedge clk);
-    for (int count = 0; count < RoundVectors / AccPerRow; count++) begin
-      data_t row;
-      fp32_t weight;
-      weight = sweep_operand();
-      for (int lane = 0; lane < AccPerRow; lane++) begin
-        row[32*lane+:32] = sweep_operand();
-        // Steer some products into the BF16 subnormal and overflow ranges
-        if (lane >= 6 && weight[30:23] != 0 && weight[30:23] != 8'hFF) begin
-          row[32*lane+23+:8] = 8'(int'(lane == 6 ? 127 - 130 + 127 : 127 + 128 - 1 + 127)
-              - int'(weight[30:23]) + $urandom_range(0, 8) - 4);
+    for (int count = 0; count < LaneVectors / Lanes; count++) begin
+      fp32_t [Lanes-1:0] a;
+      fp32_t b;
+      bit bf16;
+      b = sweep_operand();
+      bf16 = $urandom_range(0, 2) != 0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        a[lane] = sweep_operand();
+        if (lane >= 2 && b[30:23] != 0 && b[30:23] != 8'hFF && a[lane][30:23] != 0
+            && a[lane][30:23] != 8'hFF) begin
+          a[lane][30:23] = 8'(int'(lane == 2 ? 127 - 130 + 127 : 127 + 128 - 1 + 127)
+              - int'(b[30:23]) + $urandom_range(0, 30) - 15);
         end
       end
-      round_in_valid = 1'b1;
-      round_in_row = row;
-      round_in_weight = weight;
-      round_in_side = count;
-      round_rows.push_back(row);
-      round_weights.push_back(weight);
+      lane_in_valid = 1'b1;
+      lane_in_a = a;
+      lane_in_b = b;
+      lane_in_bf16 = bf16;
+      lane_in_side = count;
+      lane_sent_a.push_back(a);
+      lane_sent_b.push_back(b);
+      lane_sent_bf16.push_back(bf16);
       @(negedge clk);
     end
-    round_in_valid = 1'b0;
+    lane_in_valid = 1'b0;
   end
 
   always @(posedge clk) begin
-    if (rst_n && round_out_valid) begin
-      if (int'(round_out_side) != round_checked / AccPerRow) begin
-        $error("round sweep out of order");
-        errors++;
-      end
-      for (int lane = 0; lane < AccPerRow; lane++) begin
-        shortint unsigned expected;
-        expected = rpa_dpi_bf16_product(round_rows[0][32*lane+:32], round_weights[0]);
-        if (round_out_row[lane] != expected) begin
+    if (sweep_rst_n && lane_out_valid) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        fp32_t expected;
+        if (lane_sent_bf16[0]) begin
+          expected = {16'h0000, rpa_dpi_bf16_product(lane_sent_a[0][lane], lane_sent_b[0])};
+        end else begin
+          expected = rpa_dpi_fp32_mul(lane_sent_a[0][lane], lane_sent_b[0]);
+        end
+        if (lane_out_word[lane] != expected || lane_out_bf16 != lane_sent_bf16[0]) begin
           if (errors < 20) begin
-            $error("bf16(%h * %h) = %h, expected %h", round_rows[0][32*lane+:32], round_weights[0],
-                   round_out_row[lane], expected);
+            $error("lane %s(%h * %h) = %h, expected %h", lane_sent_bf16[0] ? "bf16" : "fp32",
+                   lane_sent_a[0][lane], lane_sent_b[0], lane_out_word[lane], expected);
           end
           errors++;
         end
       end
-      round_checked += AccPerRow;
-      void'(round_rows.pop_front());
-      void'(round_weights.pop_front());
+      lane_checked += Lanes;
+      void'(lane_sent_a.pop_front());
+      void'(lane_sent_b.pop_front());
+      void'(lane_sent_bf16.pop_front());
     end
   end
 
