@@ -1,131 +1,270 @@
-// The 128-lane score array: products, Emax, aligned sums and FP32 rounding of two halves.
+// The 128-lane score array: Emax search, lane products, exact sums and FP32 rounding of two halves.
 module rpa_score_array
   import rpa_pkg::*;
 #(
     localparam int unsigned ElemWidth = 16,
-    localparam int unsigned RowBits   = NumLanes * ElemWidth,
+    localparam int unsigned QueryBits = NumLanes * ElemWidth,
     localparam int unsigned NumHalves = 2
 ) (
-    input  logic                  clk,
-    input  fmt_e                  fmt,
-    input  logic                  dim128,
-    input  logic  [  RowBits-1:0] query_row,
-    input  logic  [  RowBits-1:0] key_row,
-    output fp32_t [NumHalves-1:0] raw_score
+    input logic clk,
+    input logic rst_n,
+    input fmt_e fmt,
+    input logic dim128,
+
+    // ROW ISSUE
+    input logic                      issue,
+    input logic                      issue_out,          // the row completes a score
+    input logic                      issue_second_half,
+    input logic                      issue_odd_token,
+    input logic                      issue_fresh,        // first row of a new query row
+    input logic [StageReadWidth-1:0] stage_rdata,
+
+    // QUERY ROW REGISTERS
+    input  logic [ NumLanes-1:0][ElemWidth-2:0] query_exp,
+    input  logic [QueryBits-1:0]                query_row,
+    output logic                                query_use_next,
+    output logic                                query_copy,
+    output logic                                query_load_block,
+
+    // RAW SCORES
+    output logic                  raw_valid,
+    output fp32_t [NumHalves-1:0] raw_score,
+    output logic                  busy
 );
 
   // ARRAY SIZES
-  localparam int unsigned ProdWidth = 16;
-  localparam int unsigned Frac = 8;
-  localparam int unsigned LaneExpWidth = 10;
-  localparam int unsigned AlignWidth = 5;
-  localparam int unsigned CountWidth = $clog2(NumLanes / NumHalves + 1);
+  localparam int unsigned SumExpWidth = 9;
   localparam int unsigned SumWidth = 32;
+  localparam int unsigned TreeRows = 10;
+  localparam int unsigned CountWidth = 7;
+  localparam int unsigned LaneExpWidth = 10;
+  localparam int unsigned Frac = 8;
+  localparam int unsigned HalfLanes = NumLanes / NumHalves;
+  localparam int unsigned AlignedWidth = 24;
+  localparam int unsigned NormLatency = 4;
 
-  // Specials wait in a short delay line from the lane stage to the last tree stage.
-  localparam int unsigned FlagDelay = 4;
-  localparam int unsigned EmaxDelay = 2;
+  // Exponent sums are query field plus key field, and the lane exponent is the
+  // sum less 268 for BF16 keys or 148 for FP8 keys.
+  localparam logic [LaneExpWidth-1:0] Bf16SumBias = LaneExpWidth'(268);
+  localparam logic [LaneExpWidth-1:0] Fp8SumBias = LaneExpWidth'(148);
+  localparam logic [SumWidth-1:0] HalfOffset = SumWidth'(HalfLanes) << AlignedWidth;
+
+  typedef logic [SumExpWidth-1:0] sum_exp_t;
 
   typedef struct packed {
-    logic nan;
-    logic pos_inf;
-    logic neg_inf;
-  } special_t;
+    logic valid;
+    logic out;
+    logic second_half;
+    logic odd_token;
+    logic fresh;
+  } row_info_t;
 
-  logic [NumLanes-1:0] lane_sign;
-  logic [NumLanes-1:0][ProdWidth-1:0] lane_prod;
-  logic [NumLanes-1:0][LaneExpWidth-1:0] lane_exp;
+  function automatic sum_exp_t exp_max(input sum_exp_t a, input sum_exp_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  logic split;  // FP8 with d = 64: two heads, two sums
+  logic long_row;  // BF16 with d = 128: two reads a row and one extra stage
+
+  assign split = (fmt == FMT_FP8) && !dim128;
+  assign long_row = (fmt == FMT_BF16) && dim128;
+
+  // ROW INFORMATION
+  row_info_t info_1;
+  row_info_t info_2;
+  row_info_t info_x;
+  // Stage 3 reads only part of the row record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_info_t info_3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic info_4_valid;
+  logic info_4_out;
+  logic info_4_second;
+  logic info_5_valid;
+  logic info_5_out;
+  logic [NormLatency-1:0] norm_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      info_1        <= '0;
+      info_2        <= '0;
+      info_x        <= '0;
+      info_3        <= '0;
+      info_4_valid  <= 1'b0;
+      info_4_out    <= 1'b0;
+      info_4_second <= 1'b0;
+      info_5_valid  <= 1'b0;
+      info_5_out    <= 1'b0;
+      norm_valid    <= '0;
+    end else begin
+      info_1 <= '{
+          valid: issue,
+          out: issue && issue_out,
+          second_half: issue && issue_second_half,
+          odd_token: issue_odd_token,
+          fresh: issue && issue_fresh
+      };
+      info_2 <= info_1;
+      info_x <= info_2;
+      info_3 <= long_row ? info_x : info_2;
+      info_4_valid <= info_3.valid;
+      info_4_out <= info_3.out;
+      info_4_second <= info_3.second_half;
+      info_5_valid <= info_4_valid;
+      info_5_out <= info_4_out;
+      norm_valid <= {norm_valid[NormLatency-2:0], info_5_out};
+    end
+  end
+
+  assign raw_valid = norm_valid[NormLatency-1];
+  assign busy = info_1.valid || info_2.valid || info_x.valid || info_3.valid || info_4_valid
+      || info_5_valid || (norm_valid != '0);
+
+  // The row in X1 reads the next query register until the first row of its
+  // head has moved into the multiply stage and the register has been copied.
+  assign query_use_next = info_1.fresh || info_2.fresh || (long_row && info_x.fresh);
+  assign query_copy = long_row ? info_x.fresh : info_2.fresh;
+  assign query_load_block = long_row && info_1.fresh;
+
+  // STAGES 1 AND 2: EXPONENT MAXIMUM
+  logic [StageReadWidth-1:0] key_2;
+  logic [StageReadWidth-1:0] key_x;
+  logic [StageReadWidth-1:0] key_3;
+  sum_exp_t [NumHalves-1:0] half_max;
+  sum_exp_t whole_max;
+  sum_exp_t whole_x;
+  sum_exp_t [NumHalves-1:0] emax_3;
+  sum_exp_t [NumHalves-1:0] emax_4;
+
+  rpa_score_maxexp #(
+      .SumExpWidth(SumExpWidth)
+  ) u_maxexp (
+      .clk        (clk),
+      .fmt        (fmt),
+      .dim128     (dim128),
+      .odd_token  (info_1.odd_token),
+      .second_half(info_1.second_half),
+      .stage_row  (stage_rdata),
+      .query_exp  (query_exp),
+      .key_row    (key_2),
+      .half_max   (half_max),
+      .whole_max  (whole_max)
+  );
+
+  // A BF16 row with d = 128 needs the Emax of both of its reads. Its first
+  // read waits one extra stage, and the Emax of the pair is formed when the
+  // second read leaves stage 2.
+  always_ff @(posedge clk) begin
+    key_x   <= key_2;
+    whole_x <= whole_max;
+    key_3   <= long_row ? key_x : key_2;
+    emax_4  <= emax_3;
+    if (!long_row) begin
+      emax_3 <= split ? half_max : {whole_max, whole_max};
+    end else if (info_2.second_half) begin
+      emax_3 <= {2{exp_max(whole_x, whole_max)}};
+    end
+  end
+
+  // STAGE 3: PRODUCTS, ALIGNMENT AND FIRST TREE LEVELS
+  logic [NumHalves-1:0][TreeRows-1:0][SumWidth-1:0] tree_rows;
+  logic [NumHalves-1:0][CountWidth-1:0] negatives;
   logic [NumHalves-1:0] half_nan;
   logic [NumHalves-1:0] half_pos_inf;
   logic [NumHalves-1:0] half_neg_inf;
-  logic [NumLanes-1:0] align_sign;
-  logic [NumLanes-1:0][ProdWidth-1:0] align_prod;
-  logic [NumLanes-1:0][AlignWidth-1:0] align_shift;
-  logic [NumHalves-1:0][LaneExpWidth-1:0] half_emax;
-  logic [NumHalves-1:0][CountWidth-1:0] half_negatives;
-  logic [NumHalves-1:0][SumWidth-1:0] half_sum;
-  special_t [NumHalves-1:0] special;
-  special_t [NumHalves-1:0] special_delay[FlagDelay];
-  logic [NumHalves-1:0][LaneExpWidth-1:0] emax_delay[EmaxDelay];
 
-  // STAGE 1: PRODUCTS
   rpa_score_lanes #(
-      .ProdWidth   (ProdWidth),
-      .LaneExpWidth(LaneExpWidth)
+      .SumExpWidth(SumExpWidth),
+      .SumWidth   (SumWidth),
+      .TreeRows   (TreeRows),
+      .CountWidth (CountWidth)
   ) u_lanes (
       .clk         (clk),
       .fmt         (fmt),
-      .dim128      (dim128),
+      .second_half (info_3.second_half),
+      .key_row     (key_3),
       .query_row   (query_row),
-      .key_row     (key_row),
-      .lane_sign   (lane_sign),
-      .lane_prod   (lane_prod),
-      .lane_exp    (lane_exp),
+      .emax        (emax_3),
+      .tree_rows   (tree_rows),
+      .negatives   (negatives),
       .half_nan    (half_nan),
       .half_pos_inf(half_pos_inf),
       .half_neg_inf(half_neg_inf)
   );
 
-  // STAGES 2 AND 3: EMAX AND SHIFTS
-  rpa_score_maxexp #(
-      .ProdWidth   (ProdWidth),
-      .LaneExpWidth(LaneExpWidth),
-      .AlignWidth  (AlignWidth),
-      .CountWidth  (CountWidth)
-  ) u_maxexp (
-      .clk           (clk),
-      .dim128        (dim128),
-      .lane_sign     (lane_sign),
-      .lane_prod     (lane_prod),
-      .lane_exp      (lane_exp),
-      .align_sign    (align_sign),
-      .align_prod    (align_prod),
-      .align_shift   (align_shift),
-      .half_emax     (half_emax),
-      .half_negatives(half_negatives)
+  // STAGE 4: HALF SUMS, JOIN AND CARRY-PROPAGATE
+  // Each lane row carries 2^24 beside its value, and the correction row adds
+  // the count of negative lanes and removes 64 * 2^24 per half.
+  logic [NumHalves-1:0][1:0][SumWidth-1:0] half_pair;
+  logic [4:0][SumWidth-1:0] join_rows;
+  logic [1:0][SumWidth-1:0] join_pair;
+  logic [NumHalves-1:0][SumWidth-1:0] sum_d;
+  logic [NumHalves-1:0][SumWidth-1:0] sum_5;
+  logic accumulate;
+  logic [NumHalves-1:0] nan_d;
+  logic [NumHalves-1:0] pos_inf_d;
+  logic [NumHalves-1:0] neg_inf_d;
+  logic [NumHalves-1:0] nan_5;
+  logic [NumHalves-1:0] pos_inf_5;
+  logic [NumHalves-1:0] neg_inf_5;
+  logic [NumHalves-1:0][LaneExpWidth-1:0] emax_d;
+  logic [NumHalves-1:0][LaneExpWidth-1:0] emax_5;
+
+  assign accumulate = long_row && info_4_second;
+
+  for (genvar half = 0; half < NumHalves; half++) begin : g_half
+    logic [TreeRows:0][SumWidth-1:0] rows;
+
+    assign rows = {SumWidth'(negatives[half]) - HalfOffset, tree_rows[half]};
+
+    rpa_score_csa #(
+        .Rows   (TreeRows + 1),
+        .Width  (SumWidth),
+        .OutRows(2)
+    ) u_half_csa (
+        .rows    (rows),
+        .out_rows(half_pair[half])
+    );
+
+    assign emax_d[half] = LaneExpWidth'(emax_4[half]) - ((fmt == FMT_BF16) ? Bf16SumBias : Fp8SumBias);
+  end
+
+  assign join_rows = {accumulate ? sum_5[0] : '0, half_pair[1], half_pair[0]};
+
+  rpa_score_csa #(
+      .Rows   (5),
+      .Width  (SumWidth),
+      .OutRows(2)
+  ) u_join_csa (
+      .rows    (join_rows),
+      .out_rows(join_pair)
   );
 
-  // STAGES 4 AND 5: ALIGNED SUMS
-  rpa_score_tree #(
-      .ProdWidth (ProdWidth),
-      .Frac      (Frac),
-      .AlignWidth(AlignWidth),
-      .CountWidth(CountWidth),
-      .SumWidth  (SumWidth)
-  ) u_tree (
-      .clk           (clk),
-      .dim128        (dim128),
-      .align_sign    (align_sign),
-      .align_prod    (align_prod),
-      .align_shift   (align_shift),
-      .half_negatives(half_negatives),
-      .half_sum      (half_sum)
-  );
+  // One carry-propagate adder serves the joined sum, or head h at FP8 with d = 64.
+  logic [1:0][SumWidth-1:0] low_pair;
 
-  // SPECIALS AND EMAX DELAY
+  assign low_pair = split ? half_pair[0] : join_pair;
+  assign sum_d[0] = low_pair[0] + low_pair[1];
+  assign sum_d[1] = half_pair[1][0] + half_pair[1][1];
+
   always_comb begin
-    for (int half = 0; half < NumHalves; half++) begin
-      if (dim128) begin
-        special[half].nan = |half_nan;
-        special[half].pos_inf = |half_pos_inf;
-        special[half].neg_inf = |half_neg_inf;
-      end else begin
-        special[half].nan = half_nan[half];
-        special[half].pos_inf = half_pos_inf[half];
-        special[half].neg_inf = half_neg_inf[half];
-      end
+    if (split) begin
+      nan_d     = half_nan;
+      pos_inf_d = half_pos_inf;
+      neg_inf_d = half_neg_inf;
+    end else begin
+      nan_d     = {2{|half_nan || (accumulate && nan_5[0])}};
+      pos_inf_d = {2{|half_pos_inf || (accumulate && pos_inf_5[0])}};
+      neg_inf_d = {2{|half_neg_inf || (accumulate && neg_inf_5[0])}};
     end
   end
 
   always_ff @(posedge clk) begin
-    special_delay[0] <= special;
-    for (int stage = 1; stage < FlagDelay; stage++) begin
-      special_delay[stage] <= special_delay[stage-1];
-    end
-    emax_delay[0] <= half_emax;
-    for (int stage = 1; stage < EmaxDelay; stage++) begin
-      emax_delay[stage] <= emax_delay[stage-1];
-    end
+    sum_5     <= sum_d;
+    nan_5     <= nan_d;
+    pos_inf_5 <= pos_inf_d;
+    neg_inf_5 <= neg_inf_d;
+    emax_5    <= emax_d;
   end
 
   // STAGES N1 TO N4: ROUNDING
@@ -136,11 +275,11 @@ module rpa_score_array
         .Frac        (Frac)
     ) u_norm (
         .clk    (clk),
-        .sum    (half_sum[half]),
-        .emax   (emax_delay[EmaxDelay-1][half]),
-        .nan    (special_delay[FlagDelay-1][half].nan),
-        .pos_inf(special_delay[FlagDelay-1][half].pos_inf),
-        .neg_inf(special_delay[FlagDelay-1][half].neg_inf),
+        .sum    (sum_5[half]),
+        .emax   (emax_5[half]),
+        .nan    (nan_5[half]),
+        .pos_inf(pos_inf_5[half]),
+        .neg_inf(neg_inf_5[half]),
         .result (raw_score[half])
     );
   end

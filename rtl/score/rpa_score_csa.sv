@@ -1,24 +1,16 @@
-// Wallace tree of 3:2 compressors that reduces many rows to a sum and a carry row.
+// Wallace tree of 3:2 compressors that reduces many rows to at most OutRows rows.
 module rpa_score_csa #(
-    parameter int unsigned Rows  = 3,
-    parameter int unsigned Width = 32
+    parameter int unsigned Rows    = 3,
+    parameter int unsigned Width   = 32,
+    parameter int unsigned OutRows = 2
 ) (
-    input  logic [ Rows-1:0][Width-1:0] rows,
-    output logic [Width-1:0]            sum,
-    output logic [Width-1:0]            carry
+    input  logic [   Rows-1:0][Width-1:0] rows,
+    output logic [OutRows-1:0][Width-1:0] out_rows
 );
 
   // TREE SHAPE
   function automatic int unsigned groups_of(input int unsigned count);
-    int unsigned groups;
-    int unsigned left;
-    groups = 0;
-    left   = count;
-    while (left >= 3) begin
-      left   = left - 3;
-      groups = groups + 1;
-    end
-    return groups;
+    return count / 3;
   endfunction
 
   function automatic int unsigned rows_after(input int unsigned count, input int unsigned levels);
@@ -33,11 +25,12 @@ module rpa_score_csa #(
   function automatic int unsigned level_count(input int unsigned count);
     int unsigned levels;
     levels = 0;
-    while (rows_after(count, levels) > 2) levels = levels + 1;
+    while (rows_after(count, levels) > OutRows) levels = levels + 1;
     return levels;
   endfunction
 
   localparam int unsigned Levels = level_count(Rows);
+  localparam int unsigned FinalRows = rows_after(Rows, Levels);
 
   // COMPRESSOR LEVELS
   for (genvar level = 0; level <= Levels; level++) begin : g_level
@@ -70,12 +63,12 @@ module rpa_score_csa #(
   end
 
   // OUTPUT ROWS
-  assign sum = g_level[Levels].data[0];
-
-  if (rows_after(Rows, Levels) > 1) begin : g_two_rows
-    assign carry = g_level[Levels].data[1];
-  end else begin : g_one_row
-    assign carry = '0;
+  for (genvar row = 0; row < OutRows; row++) begin : g_out
+    if (row < FinalRows) begin : g_row
+      assign out_rows[row] = g_level[Levels].data[row];
+    end else begin : g_empty
+      assign out_rows[row] = '0;
+    end
   end
 
 endmodule

@@ -1,121 +1,285 @@
-// Lane products of one query row and one key row, with NaN and infinity flags per half.
+// Lane products of one key row, aligned to Emax and compressed to a few carry-save rows per half.
 module rpa_score_lanes
   import rpa_pkg::*;
 #(
-    parameter int unsigned ProdWidth = 16,
-    parameter int unsigned LaneExpWidth = 10,
-    localparam int unsigned ElemWidth = 16,
-    localparam int unsigned ByteWidth = 8,
-    localparam int unsigned RowBits = NumLanes * ElemWidth,
-    localparam int unsigned NumHalves = 2
+    parameter  int unsigned SumExpWidth = 9,
+    parameter  int unsigned SumWidth    = 32,
+    parameter  int unsigned TreeRows    = 8,
+    parameter  int unsigned CountWidth  = 7,
+    localparam int unsigned ElemWidth   = 16,
+    localparam int unsigned RowBits     = StageReadWidth,
+    localparam int unsigned QueryBits   = NumLanes * ElemWidth,
+    localparam int unsigned NumHalves   = 2
 ) (
-    input  logic                                   clk,
-    input  fmt_e                                   fmt,
-    input  logic                                   dim128,
-    input  logic [  RowBits-1:0]                   query_row,
-    input  logic [  RowBits-1:0]                   key_row,
-    output logic [ NumLanes-1:0]                   lane_sign,
-    output logic [ NumLanes-1:0][   ProdWidth-1:0] lane_prod,
-    output logic [ NumLanes-1:0][LaneExpWidth-1:0] lane_exp,
-    output logic [NumHalves-1:0]                   half_nan,
-    output logic [NumHalves-1:0]                   half_pos_inf,
-    output logic [NumHalves-1:0]                   half_neg_inf
+    input  logic                                                clk,
+    input  fmt_e                                                fmt,
+    input  logic                                                second_half,
+    input  logic [  RowBits-1:0]                                key_row,
+    input  logic [QueryBits-1:0]                                query_row,
+    input  logic [NumHalves-1:0][SumExpWidth-1:0]               emax,
+    output logic [NumHalves-1:0][   TreeRows-1:0][SumWidth-1:0] tree_rows,
+    output logic [NumHalves-1:0][ CountWidth-1:0]               negatives,
+    output logic [NumHalves-1:0]                                half_nan,
+    output logic [NumHalves-1:0]                                half_pos_inf,
+    output logic [NumHalves-1:0]                                half_neg_inf
 );
 
+  localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfLanes = NumLanes / NumHalves;
-  localparam int unsigned DecSigWidth = 8;
-  localparam int unsigned DecExpWidth = 9;
+  localparam int unsigned FieldWidth = 8;
+  localparam int unsigned NibbleWidth = 4;
+  localparam int unsigned NarrowWidth = 8 + NibbleWidth;
+  localparam int unsigned ProdWidth = 16;
+  localparam int unsigned Frac = 8;
+  localparam int unsigned AlignedWidth = ProdWidth + Frac;
+  localparam int unsigned AmountWidth = $clog2(AlignedWidth);
 
-  // Zero and special lanes take the most negative exponent to stay out of the Emax search.
-  localparam logic [LaneExpWidth-1:0] DeadExp = {1'b1, {(LaneExpWidth - 1) {1'b0}}};
+  typedef logic [SumExpWidth-1:0] sum_exp_t;
+  typedef logic [FieldWidth-1:0] field_t;
+  typedef logic [SumExpWidth:0] distance_t;
 
-  logic [NumLanes-1:0] sign_d;
-  logic [NumLanes-1:0][ProdWidth-1:0] prod_d;
-  logic [NumLanes-1:0][LaneExpWidth-1:0] exp_d;
-  logic [NumLanes-1:0] nan_d;
-  logic [NumLanes-1:0] inf_d;
+  // Emax - query field - key field as emax + ~q + ~k + 2, in one carry-save
+  // step and a ripple carry. The distance is off the product path, so the
+  // ripple carry costs no time here and avoids a prefix adder in every lane.
+  function automatic distance_t exp_distance(input sum_exp_t emax_value, input field_t query_field,
+                                             input field_t key_field);
+    distance_t a;
+    distance_t b;
+    distance_t c;
+    distance_t sum_row;
+    sum_exp_t majority;
+    distance_t carry_row;
+    distance_t result;
+    logic carry;
+    a = distance_t'(emax_value);
+    b = ~distance_t'(query_field);
+    c = ~distance_t'(key_field);
+    sum_row = a ^ b ^ c;
+    majority = sum_exp_t'((a & b) | (a & c) | (b & c));
+    carry_row = {majority, 1'b1};
+    carry = 1'b1;
+    for (int position = 0; position <= int'(SumExpWidth); position++) begin
+      result[position] = sum_row[position] ^ carry_row[position] ^ carry;
+      carry = (sum_row[position] & carry_row[position]) | (sum_row[position] & carry)
+          | (carry_row[position] & carry);
+    end
+    return result;
+  endfunction
+
+  logic bf16;
+  logic [NumLanes-1:0] lane_sign;
+  logic [NumLanes-1:0] lane_nan;
+  logic [NumLanes-1:0] lane_inf;
+  logic [NumLanes-1:0][SumWidth-1:0] lane_row;
+
+  assign bf16 = (fmt == FMT_BF16);
+
+  // LANE PAIRS
+  // FP8 keys give two 8 x 4 products. A BF16 key splits its significand over
+  // the pair, and the even lane takes the exact 16-bit sum of both products.
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
+    localparam int unsigned Half = (2 * pair) / HalfLanes;
+
+    logic [ElemWidth-1:0] query_pair;
+    logic [ElemWidth-1:0] query_odd;
+    logic [ElemWidth-1:0] key_bits;
+
+    logic pair_sign;
+    logic [7:0] pair_sig;
+    logic [FieldWidth-1:0] pair_field;
+    logic pair_nan;
+    logic pair_inf;
+    logic odd_sign;
+    logic [7:0] odd_sig;
+    logic [FieldWidth-1:0] odd_field;
+    logic odd_nan;
+    logic odd_inf;
+    logic kb_sign;
+    logic [7:0] kb_sig;
+    logic [FieldWidth-1:0] kb_field;
+    logic kb_nan;
+    logic kb_inf;
+    logic ke_sign;
+    logic [7:0] ke_sig;
+    logic [FieldWidth-1:0] ke_field;
+    logic ke_nan;
+    logic ke_inf;
+    logic ko_sign;
+    logic [7:0] ko_sig;
+    logic [FieldWidth-1:0] ko_field;
+    logic ko_nan;
+    logic ko_inf;
+
+    assign query_pair = second_half ? query_row[ElemWidth*(2*pair+1)+:ElemWidth]
+                                    : query_row[ElemWidth*(2*pair)+:ElemWidth];
+    assign query_odd = query_row[ElemWidth*(2*pair+1)+:ElemWidth];
+    assign key_bits = key_row[ElemWidth*pair+:ElemWidth];
+
+    // DECODE
+    rpa_elem_decode u_query_pair (
+        .fmt     (FMT_BF16),
+        .element (query_pair),
+        .sign    (pair_sign),
+        .sig     (pair_sig),
+        .field   (pair_field),
+        .nan     (pair_nan),
+        .infinite(pair_inf)
+    );
+
+    rpa_elem_decode u_query_odd (
+        .fmt     (FMT_BF16),
+        .element (query_odd),
+        .sign    (odd_sign),
+        .sig     (odd_sig),
+        .field   (odd_field),
+        .nan     (odd_nan),
+        .infinite(odd_inf)
+    );
+
+    rpa_elem_decode u_key_bf16 (
+        .fmt     (FMT_BF16),
+        .element (key_bits),
+        .sign    (kb_sign),
+        .sig     (kb_sig),
+        .field   (kb_field),
+        .nan     (kb_nan),
+        .infinite(kb_inf)
+    );
+
+    rpa_elem_decode u_key_even (
+        .fmt     (FMT_FP8),
+        .element ({8'h00, key_bits[7:0]}),
+        .sign    (ke_sign),
+        .sig     (ke_sig),
+        .field   (ke_field),
+        .nan     (ke_nan),
+        .infinite(ke_inf)
+    );
+
+    rpa_elem_decode u_key_odd (
+        .fmt     (FMT_FP8),
+        .element ({8'h00, key_bits[15:8]}),
+        .sign    (ko_sign),
+        .sig     (ko_sig),
+        .field   (ko_field),
+        .nan     (ko_nan),
+        .infinite(ko_inf)
+    );
+
+    // PRODUCTS
+    logic [NibbleWidth-1:0] even_nibble;
+    logic [NibbleWidth-1:0] odd_nibble;
+    logic [7:0] odd_query_sig;
+    logic [NarrowWidth-1:0] even_product;
+    logic [NarrowWidth-1:0] odd_product;
+    logic [ProdWidth-1:0] prod[2];
+
+    assign even_nibble = bf16 ? kb_sig[7:4] : ke_sig[7:4];
+    assign odd_nibble = bf16 ? kb_sig[3:0] : ko_sig[7:4];
+    assign odd_query_sig = bf16 ? pair_sig : odd_sig;
+    assign even_product = pair_sig * even_nibble;
+    assign odd_product = odd_query_sig * odd_nibble;
+    assign prod[0] = bf16 ? {even_product, NibbleWidth'(0)} + ProdWidth'(odd_product)
+                          : {even_product, NibbleWidth'(0)};
+    assign prod[1] = bf16 ? '0 : {odd_product, NibbleWidth'(0)};
+
+    // SIGNS, EXPONENT SUMS AND SPECIAL VALUES
+    logic [1:0] sign;
+    logic [1:0] special;
+    distance_t distance[2];
+    logic even_key_zero;
+    logic even_key_nan;
+    logic even_key_inf;
+
+    assign even_key_zero = bf16 ? (kb_sig == '0) : (ke_sig == '0);
+    assign even_key_nan = bf16 ? kb_nan : ke_nan;
+    assign even_key_inf = bf16 && kb_inf;
+
+    assign sign[0] = pair_sign ^ (bf16 ? kb_sign : ke_sign);
+    assign distance[0] = exp_distance(emax[Half], pair_field, bf16 ? kb_field : ke_field);
+    assign special[0] = pair_nan || pair_inf || even_key_nan || even_key_inf;
+    assign lane_nan[2*pair] = pair_nan || even_key_nan || (pair_inf && even_key_zero)
+        || (even_key_inf && (pair_sig == '0));
+    assign lane_inf[2*pair] = pair_inf || even_key_inf;
+
+    assign sign[1] = !bf16 && (odd_sign ^ ko_sign);
+    assign distance[1] = exp_distance(emax[Half], odd_field, ko_field);
+    assign special[1] = !bf16 && (odd_nan || odd_inf || ko_nan);
+    assign lane_nan[2*pair+1] = !bf16 && (odd_nan || ko_nan || (odd_inf && (ko_sig == '0)));
+    assign lane_inf[2*pair+1] = !bf16 && odd_inf;
+
+    // ALIGNMENT
+    // The sign is applied before the shift: shifting the inverted product in
+    // with sign fill gives the inverted truncated product. A special lane, or a
+    // shift of the aligned width or more, leaves exactly zero.
+    for (genvar side = 0; side < 2; side++) begin : g_align
+      localparam int unsigned Lane = 2 * pair + side;
+
+      logic [AmountWidth-1:0] amount;
+      logic signed [AlignedWidth:0] signed_window;
+      logic [AlignedWidth-1:0] aligned;
+
+      assign amount = (special[side] || (distance[side][SumExpWidth:AmountWidth] != '0))
+          ? '1 : distance[side][AmountWidth-1:0];
+      assign signed_window = {sign[side], prod[side] ^ {ProdWidth{sign[side]}}, {Frac{sign[side]}}};
+      assign aligned = AlignedWidth'(signed_window >>> amount);
+      assign lane_sign[Lane] = sign[side];
+      assign lane_row[Lane] = SumWidth'({!sign[side], aligned});
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_decode;
+    assign unused_decode = ke_inf ^ ko_inf ^ (|ke_sig[3:0]) ^ (|ko_sig[3:0]);
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // HALF TREES
+  logic [NumHalves-1:0][TreeRows-1:0][SumWidth-1:0] tree_rows_d;
+  logic [NumHalves-1:0][CountWidth-1:0] negatives_d;
   logic [NumHalves-1:0] half_nan_d;
   logic [NumHalves-1:0] half_pos_inf_d;
   logic [NumHalves-1:0] half_neg_inf_d;
 
-  // PER-LANE PRODUCTS
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    localparam int unsigned ShortLane = (lane >= HalfLanes) ? lane - HalfLanes : lane;
-
-    logic [ElemWidth-1:0] key_bf16;
-    logic [ByteWidth-1:0] key_fp8;
-    logic [ElemWidth-1:0] key_elem;
-    logic query_sign;
-    logic [DecSigWidth-1:0] query_sig;
-    logic signed [DecExpWidth-1:0] query_exp;
-    logic query_nan;
-    logic query_inf;
-    logic key_sign;
-    logic [DecSigWidth-1:0] key_sig;
-    logic signed [DecExpWidth-1:0] key_exp;
-    logic key_nan;
-    logic key_inf;
-    logic live;
-
-    // At d = 64 the upper lanes hold a second head against the same key elements.
-    assign key_bf16 = dim128 ? key_row[ElemWidth*lane+:ElemWidth]
-                             : key_row[ElemWidth*ShortLane+:ElemWidth];
-    assign key_fp8 = dim128 ? key_row[ByteWidth*lane+:ByteWidth]
-                            : key_row[ByteWidth*ShortLane+:ByteWidth];
-    assign key_elem = (fmt == FMT_BF16) ? key_bf16 : ElemWidth'(key_fp8);
-
-    rpa_elem_decode u_query_decode (
-        .fmt    (FMT_BF16),
-        .element(query_row[ElemWidth*lane+:ElemWidth]),
-        .sign   (query_sign),
-        .sig    (query_sig),
-        .exp    (query_exp),
-        .nan    (query_nan),
-        .inf    (query_inf)
-    );
-
-    rpa_elem_decode u_key_decode (
-        .fmt    (fmt),
-        .element(key_elem),
-        .sign   (key_sign),
-        .sig    (key_sig),
-        .exp    (key_exp),
-        .nan    (key_nan),
-        .inf    (key_inf)
-    );
-
-    // Specials decode with a normal significand, and only a zero operand has a
-    // zero significand.
-    assign nan_d[lane] = query_nan || key_nan
-        || (query_inf && (key_sig == '0)) || (key_inf && (query_sig == '0));
-    assign inf_d[lane] = query_inf || key_inf;
-    assign live = !(query_nan || key_nan || query_inf || key_inf)
-        && (query_sig != '0) && (key_sig != '0);
-
-    assign sign_d[lane] = query_sign ^ key_sign;
-    assign prod_d[lane] = live ? ProdWidth'(query_sig * key_sig) : '0;
-    assign exp_d[lane] = live ? LaneExpWidth'(query_exp) + LaneExpWidth'(key_exp) : DeadExp;
-  end
-
-  // SPECIAL VALUES PER HALF
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
-    logic [HalfLanes-1:0] nan_half;
-    logic [HalfLanes-1:0] inf_half;
+    logic [HalfLanes-1:0][CountWidth-1:0] count_rows;
+    logic [1:0][CountWidth-1:0] count_pair;
     logic [HalfLanes-1:0] sign_half;
+    logic [HalfLanes-1:0] inf_half;
 
-    assign nan_half = nan_d[half*HalfLanes+:HalfLanes];
-    assign inf_half = inf_d[half*HalfLanes+:HalfLanes];
-    assign sign_half = sign_d[half*HalfLanes+:HalfLanes];
-    assign half_nan_d[half] = |nan_half;
+    rpa_score_csa #(
+        .Rows   (HalfLanes),
+        .Width  (SumWidth),
+        .OutRows(TreeRows)
+    ) u_csa (
+        .rows    (lane_row[half*HalfLanes+:HalfLanes]),
+        .out_rows(tree_rows_d[half])
+    );
+
+    for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_count
+      assign count_rows[lane] = CountWidth'(lane_sign[half*HalfLanes+lane]);
+    end
+
+    rpa_score_csa #(
+        .Rows   (HalfLanes),
+        .Width  (CountWidth),
+        .OutRows(2)
+    ) u_count (
+        .rows    (count_rows),
+        .out_rows(count_pair)
+    );
+
+    assign negatives_d[half] = count_pair[0] + count_pair[1];
+    assign sign_half = lane_sign[half*HalfLanes+:HalfLanes];
+    assign inf_half = lane_inf[half*HalfLanes+:HalfLanes];
+    assign half_nan_d[half] = |lane_nan[half*HalfLanes+:HalfLanes];
     assign half_pos_inf_d[half] = |(inf_half & ~sign_half);
     assign half_neg_inf_d[half] = |(inf_half & sign_half);
   end
 
   // STAGE REGISTER
   always_ff @(posedge clk) begin
-    lane_sign    <= sign_d;
-    lane_prod    <= prod_d;
-    lane_exp     <= exp_d;
+    tree_rows    <= tree_rows_d;
+    negatives    <= negatives_d;
     half_nan     <= half_nan_d;
     half_pos_inf <= half_pos_inf_d;
     half_neg_inf <= half_neg_inf_d;

@@ -1,90 +1,176 @@
-// Largest product exponent of each half and the alignment shift of every lane.
+// Exponent sums of a key row and their maximum, searched over two stages beside the key row.
 module rpa_score_maxexp
   import rpa_pkg::*;
 #(
-    parameter int unsigned ProdWidth = 16,
-    parameter int unsigned LaneExpWidth = 10,
-    parameter int unsigned AlignWidth = 5,
-    parameter int unsigned CountWidth = 7,
-    localparam int unsigned NumHalves = 2
+    parameter  int unsigned SumExpWidth = 9,
+    localparam int unsigned ElemWidth   = 16,
+    localparam int unsigned QueryWidth  = ElemWidth - 1,
+    localparam int unsigned RowBits     = StageReadWidth,
+    localparam int unsigned NumHalves   = 2
 ) (
-    input  logic                                   clk,
-    input  logic                                   dim128,
-    input  logic [ NumLanes-1:0]                   lane_sign,
-    input  logic [ NumLanes-1:0][   ProdWidth-1:0] lane_prod,
-    input  logic [ NumLanes-1:0][LaneExpWidth-1:0] lane_exp,
-    output logic [ NumLanes-1:0]                   align_sign,
-    output logic [ NumLanes-1:0][   ProdWidth-1:0] align_prod,
-    output logic [ NumLanes-1:0][  AlignWidth-1:0] align_shift,
-    output logic [NumHalves-1:0][LaneExpWidth-1:0] half_emax,
-    output logic [NumHalves-1:0][  CountWidth-1:0] half_negatives  // lanes with sign set
+    input logic clk,
+    input fmt_e fmt,
+    input logic dim128,
+    input logic odd_token,  // FP8 with d = 64: upper token of the ring row
+    input logic second_half,  // BF16 with d = 128: elements 64 to 127
+    input logic [RowBits-1:0] stage_row,
+    input logic [NumLanes-1:0][QueryWidth-1:0] query_exp,  // query elements without sign
+    output logic [RowBits-1:0] key_row,  // lane order, one stage later
+    output logic [NumHalves-1:0][SumExpWidth-1:0] half_max,  // second stage, combinational
+    output logic [SumExpWidth-1:0] whole_max
 );
 
-  localparam int unsigned HalfLanes = NumLanes / NumHalves;
-  localparam int unsigned GroupLanes = 16;
+  localparam int unsigned NumPairs = NumLanes / 2;
+  localparam int unsigned HalfBits = RowBits / 2;
+  localparam int unsigned GroupLanes = 4;
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
-  localparam int unsigned GroupLevels = $clog2(GroupLanes);
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
   localparam int unsigned HalfLevels = $clog2(HalfGroups);
-  localparam int unsigned DiffWidth = LaneExpWidth + 1;
+  localparam int unsigned FieldWidth = 8;
 
-  typedef logic signed [LaneExpWidth-1:0] lane_exp_t;
-  typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic [SumExpWidth-1:0] sum_exp_t;
 
-  function automatic lane_exp_t exp_max(input lane_exp_t a, input lane_exp_t b);
+  function automatic sum_exp_t exp_max(input sum_exp_t a, input sum_exp_t b);
     return (a > b) ? a : b;
   endfunction
 
-  // STAGE 2: MAXIMUM OF EACH 16-LANE GROUP
-  lane_exp_t group_max_d[NumGroups];
-  lane_exp_t group_max_q[NumGroups];
-  logic [NumLanes-1:0] sign_q;
-  logic [NumLanes-1:0][ProdWidth-1:0] prod_q;
-  logic [NumLanes-1:0][LaneExpWidth-1:0] exp_q;
+  // LANE ORDER
+  // At FP8 with d = 64 a ring row holds two tokens, and both halves of the
+  // array take the same token against heads h and h + 1.
+  logic fp8_short;
+  logic [HalfBits-1:0] token_half;
+  logic [RowBits-1:0] lane_row;
+
+  assign fp8_short  = (fmt == FMT_FP8) && !dim128;
+  assign token_half = odd_token ? stage_row[RowBits-1:HalfBits] : stage_row[HalfBits-1:0];
+  assign lane_row   = fp8_short ? {token_half, token_half} : stage_row;
+
+  // EXPONENT SUMS
+  // A lane that is zero, NaN or infinite takes 0, below every live sum. With
+  // BF16 keys one lane of a pair carries the pair: the even lane for elements
+  // 0 to 63 and the odd lane for elements 64 to 127, matching the query layout.
+  sum_exp_t lane_sum[NumLanes];
+
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
+    logic [ElemWidth-1:0] key_bits;
+    logic key_bf16_sign;
+    logic [7:0] key_bf16_sig;
+    logic [FieldWidth-1:0] key_bf16_field;
+    logic key_bf16_nan;
+    logic key_bf16_inf;
+
+    assign key_bits = lane_row[ElemWidth*pair+:ElemWidth];
+
+    rpa_elem_decode u_key_bf16 (
+        .fmt     (FMT_BF16),
+        .element (key_bits),
+        .sign    (key_bf16_sign),
+        .sig     (key_bf16_sig),
+        .field   (key_bf16_field),
+        .nan     (key_bf16_nan),
+        .infinite(key_bf16_inf)
+    );
+
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      localparam int unsigned Lane = 2 * pair + side;
+
+      logic query_sign;
+      logic [7:0] query_sig;
+      logic [FieldWidth-1:0] query_field;
+      logic query_nan;
+      logic query_inf;
+      logic key_fp8_sign;
+      logic [7:0] key_fp8_sig;
+      logic [FieldWidth-1:0] key_fp8_field;
+      logic key_fp8_nan;
+      logic key_fp8_inf;
+      logic carrier;
+      logic key_live;
+      logic query_live;
+      logic [FieldWidth-1:0] key_field;
+
+      rpa_elem_decode u_query (
+          .fmt     (FMT_BF16),
+          .element ({1'b0, query_exp[Lane]}),
+          .sign    (query_sign),
+          .sig     (query_sig),
+          .field   (query_field),
+          .nan     (query_nan),
+          .infinite(query_inf)
+      );
+
+      rpa_elem_decode u_key_fp8 (
+          .fmt     (FMT_FP8),
+          .element ({8'h00, key_bits[8*side+:8]}),
+          .sign    (key_fp8_sign),
+          .sig     (key_fp8_sig),
+          .field   (key_fp8_field),
+          .nan     (key_fp8_nan),
+          .infinite(key_fp8_inf)
+      );
+
+      assign carrier = (side == 1) == second_half;
+      assign query_live = !query_nan && !query_inf && (query_sig != '0);
+
+      always_comb begin
+        if (fmt == FMT_BF16) begin
+          key_live  = carrier && !key_bf16_nan && !key_bf16_inf && (key_bf16_sig != '0);
+          key_field = key_bf16_field;
+        end else begin
+          key_live  = !key_fp8_nan && (key_fp8_sig != '0);
+          key_field = key_fp8_field;
+        end
+      end
+
+      assign lane_sum[Lane] = (query_live && key_live)
+          ? SumExpWidth'(query_field) + SumExpWidth'(key_field) : '0;
+
+      // Sign and infinity are decoded again beside the multiplier.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_decode;
+      assign unused_decode = query_sign ^ key_fp8_sign ^ key_fp8_inf;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_key;
+    assign unused_key = key_bf16_sign;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // STAGE 1: MAXIMUM OF EACH 4-LANE GROUP
+  sum_exp_t group_max_d[NumGroups];
+  sum_exp_t group_max_q[NumGroups];
 
   always_comb begin
-    lane_exp_t level_max[GroupLevels+1][GroupLanes];
-    for (int group = 0; group < NumGroups; group++) begin
-      for (int lane = 0; lane < GroupLanes; lane++) begin
-        level_max[0][lane] = lane_exp[group*GroupLanes+lane];
-      end
-      for (int level = 0; level < GroupLevels; level++) begin
-        for (int node = 0; node < (GroupLanes >> (level + 1)); node++) begin
-          level_max[level+1][node] = exp_max(level_max[level][2*node], level_max[level][2*node+1]);
-        end
-        for (int node = GroupLanes >> (level + 1); node < GroupLanes; node++) begin
-          level_max[level+1][node] = '0;
-        end
-      end
-      group_max_d[group] = level_max[GroupLevels][0];
+    for (int group = 0; group < int'(NumGroups); group++) begin
+      group_max_d[group] = exp_max(
+        exp_max(
+          lane_sum[GroupLanes*group], lane_sum[GroupLanes*group+1]
+        ),
+        exp_max(
+          lane_sum[GroupLanes*group+2], lane_sum[GroupLanes*group+3])
+      );
     end
   end
 
   always_ff @(posedge clk) begin
     group_max_q <= group_max_d;
-    sign_q      <= lane_sign;
-    prod_q      <= lane_prod;
-    exp_q       <= lane_exp;
+    key_row     <= lane_row;
   end
 
-  // STAGE 3: HALF MAXIMA AND SHIFTS
-  lane_exp_t half_max[NumHalves];
-  lane_exp_t whole_max;
-  lane_exp_t emax_d[NumHalves];
-  logic [NumLanes-1:0][AlignWidth-1:0] shift_d;
-  logic [NumHalves-1:0][CountWidth-1:0] negatives_d;
-
+  // STAGE 2: HALF AND WHOLE MAXIMA
   always_comb begin
-    lane_exp_t level_max[HalfLevels+1][HalfGroups];
-    for (int half = 0; half < NumHalves; half++) begin
-      for (int group = 0; group < HalfGroups; group++) begin
+    sum_exp_t level_max[HalfLevels+1][HalfGroups];
+    for (int half = 0; half < int'(NumHalves); half++) begin
+      for (int group = 0; group < int'(HalfGroups); group++) begin
         level_max[0][group] = group_max_q[half*HalfGroups+group];
       end
-      for (int level = 0; level < HalfLevels; level++) begin
-        for (int node = 0; node < (HalfGroups >> (level + 1)); node++) begin
+      for (int level = 0; level < int'(HalfLevels); level++) begin
+        for (int node = 0; node < int'(HalfGroups >> (level + 1)); node++) begin
           level_max[level+1][node] = exp_max(level_max[level][2*node], level_max[level][2*node+1]);
         end
-        for (int node = HalfGroups >> (level + 1); node < HalfGroups; node++) begin
+        for (int node = int'(HalfGroups >> (level + 1)); node < int'(HalfGroups); node++) begin
           level_max[level+1][node] = '0;
         end
       end
@@ -93,48 +179,5 @@ module rpa_score_maxexp
   end
 
   assign whole_max = exp_max(half_max[0], half_max[1]);
-
-  for (genvar half = 0; half < NumHalves; half++) begin : g_half_emax
-    assign emax_d[half] = dim128 ? whole_max : half_max[half];
-  end
-
-  // Any shift of the aligned width or more leaves zero and is clamped to all ones.
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_shift
-    localparam int unsigned Half = (lane >= HalfLanes) ? 1 : 0;
-    diff_t diff;
-    assign diff = DiffWidth'(emax_d[Half]) - DiffWidth'(lane_exp_t'(exp_q[lane]));
-    assign shift_d[lane] = (diff[DiffWidth-1:AlignWidth] != '0) ? '1 : diff[AlignWidth-1:0];
-  end
-
-  for (genvar half = 0; half < NumHalves; half++) begin : g_count
-    logic [HalfLanes-1:0][CountWidth-1:0] count_rows;
-    logic [CountWidth-1:0] count_sum;
-    logic [CountWidth-1:0] count_carry;
-
-    for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_row
-      assign count_rows[lane] = CountWidth'(sign_q[half*HalfLanes+lane]);
-    end
-
-    rpa_score_csa #(
-        .Rows (HalfLanes),
-        .Width(CountWidth)
-    ) u_count_csa (
-        .rows (count_rows),
-        .sum  (count_sum),
-        .carry(count_carry)
-    );
-
-    assign negatives_d[half] = count_sum + count_carry;
-  end
-
-  always_ff @(posedge clk) begin
-    align_sign     <= sign_q;
-    align_prod     <= prod_q;
-    align_shift    <= shift_d;
-    half_negatives <= negatives_d;
-    for (int half = 0; half < NumHalves; half++) begin
-      half_emax[half] <= emax_d[half];
-    end
-  end
 
 endmodule

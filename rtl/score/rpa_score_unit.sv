@@ -14,17 +14,10 @@ module rpa_score_unit
 
   // PIPELINE AND OUTPUT SIZES
   localparam int unsigned ElemWidth = 16;
-  localparam int unsigned RowBits = NumLanes * ElemWidth;
+  localparam int unsigned QueryBits = NumLanes * ElemWidth;
   localparam int unsigned NumHalves = 2;
-  localparam int unsigned ArrayLatency = 9;
-  localparam int unsigned ScoreLatency = ArrayLatency + Fp32MulLatency;
-  localparam int unsigned OutDepth = ScoreLatency + 2;
-  localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
-  localparam int unsigned QueryBeatWidth = $clog2(NumHeads * RowBits / DataWidth + 1);
-  localparam int unsigned HeadBeatsLog = $clog2(HeadDimMax * ElemWidth / DataWidth);
-  localparam int unsigned HeadCountWidth = HeadWidth + 1;
+  localparam int unsigned OutDepth = 32;  // above the issue-to-output latency of 16 cycles
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
-  localparam row_t LastToken = '1;
 
   typedef enum logic [1:0] {
     CONST_IDLE,
@@ -33,219 +26,218 @@ module rpa_score_unit
   } const_state_e;
 
   typedef struct packed {
-    logic  masked;
     head_t head;
     row_t  token;
+    row_t  row_first;
+    row_t  row_last;
     logic  pair;
     logic  last;
-  } score_info_t;
+  } transfer_t;
 
   typedef struct packed {
-    head_t head;
-    row_t  token;
-    logic  pair;
-    logic  last;
-    fp32_t score0;
     fp32_t score1;
-  } out_entry_t;
+    fp32_t score0;
+  } score_pair_t;
 
   // JOB FIELDS
+  // The fields are registered, and a job starts one cycle after active rises.
   fmt_e fmt;
   logic dim128;
-  logic [HeadCountWidth-1:0] heads;
-  logic [HeadCountWidth-1:0] steps_per_row;  // array cycles per token row
+  logic [3:0] heads;
+  fp32_t k_scale;
+  logic active_q;
+  head_t last_pass;
   logic job_done;
   logic job_live;
   logic job_clear;
-
-  assign fmt = compute_job.desc.fmt;
-  assign dim128 = compute_job.desc.dim128;
-  assign heads = compute_job.desc.heads;
-  assign steps_per_row = dim128 ? heads : (heads + 1'b1) >> 1;
-  assign job_live = compute_job.active && !job_done;
-
-  // QUERY LOAD
-  logic query_here;
-  logic query_beat_take;
-  logic query_mark_take;
-  logic query_mark_seen;
-  logic query_abort;
-  logic query_full;
-  logic [QueryBeatWidth-1:0] query_beats;
-  logic [QueryBeatWidth-1:0] query_total;
-
-  assign query_total = QueryBeatWidth'(heads) << (dim128 ? HeadBeatsLog : HeadBeatsLog - 1);
-  assign query_full = (query_beats == query_total);
-  assign query_here = job_live && query_in.valid && (query_in.tag == compute_job.tag);
-  assign query_beat_take = query_here && (query_in.mark == MARK_DATA) && !query_full;
-  assign query_mark_take = query_here && (query_in.mark != MARK_DATA) && !query_mark_seen;
-  assign query_in.ready = query_beat_take || query_mark_take;
+  logic marker_sent;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      query_beats     <= '0;
-      query_mark_seen <= 1'b0;
-      query_abort     <= 1'b0;
+    fmt     <= compute_job.desc.fmt;
+    dim128  <= compute_job.desc.dim128;
+    heads   <= compute_job.desc.heads;
+    k_scale <= compute_job.desc.k_scale;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      job_done <= 1'b0;
     end else begin
-      if (query_beat_take) query_beats <= query_beats + 1'b1;
-      if (query_mark_take) begin
-        query_mark_seen <= 1'b1;
-        query_abort     <= (query_in.mark == MARK_ABORT);
+      active_q <= compute_job.active;
+      if (!compute_job.active) begin
+        job_done <= 1'b0;
+      end else if (marker_sent) begin
+        job_done <= 1'b1;
       end
     end
   end
 
-  head_t query_read_row;
-  logic [RowBits-1:0] query_row;
+  assign job_live  = active_q && !job_done;
+  assign job_clear = marker_sent || !compute_job.active;
 
-  rpa_score_query_rf u_query_rf (
-      .clk       (clk),
-      .write_en  (query_beat_take),
-      .write_beat(query_beats[QueryBeatWidth-2:0]),
-      .write_data(query_in.data),
-      .read_row  (query_read_row),
-      .read_data (query_row)
+  // One pass per head, or per head pair at FP8 with d = 64.
+  always_comb begin
+    if ((fmt == FMT_FP8) && !dim128) begin
+      last_pass = head_t'((heads - 4'd1) >> 1);
+    end else begin
+      last_pass = head_t'(heads - 4'd1);
+    end
+  end
+
+  // QUERY
+  logic query_complete;
+  logic query_mark_seen;
+  logic query_abort;
+  logic next_take;
+  logic load_block;
+  logic query_copy;
+  logic use_next;
+  logic next_ready;
+  head_t next_pass;
+  logic [NumLanes-1:0][ElemWidth-2:0] query_exp;
+  logic [QueryBits-1:0] query_row;
+
+  rpa_score_query u_query (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .query_in       (query_in),
+      .job_live       (job_live),
+      .job_tag        (compute_job.tag),
+      .fmt            (fmt),
+      .dim128         (dim128),
+      .heads          (heads),
+      .last_pass      (last_pass),
+      .job_clear      (job_clear),
+      .job_release    (marker_sent),
+      .query_complete (query_complete),
+      .query_mark_seen(query_mark_seen),
+      .query_abort    (query_abort),
+      .next_take      (next_take),
+      .load_block     (load_block),
+      .copy           (query_copy),
+      .use_next       (use_next),
+      .next_ready     (next_ready),
+      .next_pass      (next_pass),
+      .query_exp      (query_exp),
+      .query_row      (query_row)
   );
 
   // JOB CONSTANT
   // C = mul(K_SCALE, c_d) goes through the score0 multiplier before the first
   // row issues, which saves a multiplier of its own.
   const_state_e const_state;
-  logic const_inject;
+  logic const_inject;  // registered, so that it can steer the multiplier operands
   logic [Fp32MulLatency-1:0] const_pending;
   logic const_capture;
   fp32_t job_constant;
 
-  assign const_inject = job_live && (const_state == CONST_IDLE);
-
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
       const_state   <= CONST_IDLE;
+      const_inject  <= 1'b0;
       const_pending <= '0;
     end else begin
+      const_inject  <= job_live && (const_state == CONST_IDLE) && !const_inject;
       const_pending <= {const_pending[Fp32MulLatency-2:0], const_inject};
       if (const_inject) const_state <= CONST_BUSY;
       if (const_capture) const_state <= CONST_READY;
     end
   end
 
-  // K ROWS
+  // ROW ISSUE
   logic key_mark_seen;
   logic key_abort;
-  logic fetch_idle;
-  logic row_valid;
-  row_t row_token;
-  logic row_masked;
-  logic row_pop;
-  logic [RowBits-1:0] key_row;
-
-  rpa_score_fetch u_fetch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_live     (job_live),
-      .job_tag      (compute_job.tag),
-      .fmt          (fmt),
-      .dim128       (dim128),
-      .compute_ready(query_full && (const_state == CONST_READY)),
-      .discard      (query_abort),
-      .job_clear    (job_clear),
-      .key_pages    (key_pages),
-      .key_stage    (key_stage),
-      .marker_seen  (key_mark_seen),
-      .marker_abort (key_abort),
-      .idle         (fetch_idle),
-      .row_valid    (row_valid),
-      .row_token    (row_token),
-      .row_masked   (row_masked),
-      .row_pop      (row_pop),
-      .row_data     (key_row)
-  );
-
-  // ROW SEQUENCER
-  // One issue is one array cycle, with one head at d = 128 or heads 2c and
-  // 2c + 1 at d = 64. An issue takes a credit for its output queue entry, which
-  // lets the array run without stalls.
-  head_t step;
-  logic last_step;
+  logic page_busy;
+  logic credit;
   logic issue;
-  logic [CreditWidth-1:0] credits_used;
-  logic out_pop;
-  score_info_t issue_info;
+  logic issue_out;
+  logic issue_second_half;
+  logic issue_odd_token;
+  logic issue_fresh;
+  logic transfer_push;
+  transfer_t transfer_in;
+  logic [OutCountWidth-1:0] transfers_held;
 
-  assign last_step = (HeadCountWidth'(step) == steps_per_row - 1'b1);
-  assign issue = row_valid && (credits_used < CreditWidth'(OutDepth));
-  assign row_pop = issue && last_step;
-  assign query_read_row = step;
+  assign credit = (transfers_held < OutCountWidth'(OutDepth));
+  assign next_take = issue_fresh;
 
-  assign issue_info.masked = row_masked;
-  assign issue_info.head = dim128 ? step : {step[1:0], 1'b0};
-  assign issue_info.token = row_token;
-  assign issue_info.pair = !dim128 && ({step, 1'b1} < heads);
-  assign issue_info.last = (row_token == LastToken) && last_step;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      step <= '0;
-    end else if (issue) begin
-      step <= last_step ? '0 : step + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credits_used <= '0;
-    end else begin
-      credits_used <= credits_used + CreditWidth'(issue) - CreditWidth'(out_pop);
-    end
-  end
+  rpa_score_issue u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_live          (job_live),
+      .job_tag           (compute_job.tag),
+      .fmt               (fmt),
+      .dim128            (dim128),
+      .heads             (heads),
+      .last_pass         (last_pass),
+      .job_clear         (job_clear),
+      .compute_ready     (query_complete && (const_state == CONST_READY)),
+      .discard           (query_abort),
+      .credit            (credit),
+      .next_ready        (next_ready),
+      .next_pass         (next_pass),
+      .key_pages         (key_pages),
+      .key_stage         (key_stage),
+      .marker_seen       (key_mark_seen),
+      .marker_abort      (key_abort),
+      .page_busy         (page_busy),
+      .issue             (issue),
+      .issue_out         (issue_out),
+      .issue_second_half (issue_second_half),
+      .issue_odd_token   (issue_odd_token),
+      .issue_fresh       (issue_fresh),
+      .transfer_push     (transfer_push),
+      .transfer_head     (transfer_in.head),
+      .transfer_token    (transfer_in.token),
+      .transfer_row_first(transfer_in.row_first),
+      .transfer_row_last (transfer_in.row_last),
+      .transfer_pair     (transfer_in.pair),
+      .transfer_last     (transfer_in.last)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_start <= 1'b0;
     end else begin
-      row_start <= issue && !row_masked;
+      row_start <= issue;
     end
   end
 
   // SCORE ARRAY
+  logic raw_valid;
   fp32_t [NumHalves-1:0] raw_score;
-  logic [ArrayLatency-1:0] array_valid;
-  score_info_t info_delay[ScoreLatency];
+  logic array_busy;
 
   rpa_score_array u_array (
-      .clk      (clk),
-      .fmt      (fmt),
-      .dim128   (dim128),
-      .query_row(query_row),
-      .key_row  (key_row),
-      .raw_score(raw_score)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fmt              (fmt),
+      .dim128           (dim128),
+      .issue            (issue),
+      .issue_out        (issue_out),
+      .issue_second_half(issue_second_half),
+      .issue_odd_token  (issue_odd_token),
+      .issue_fresh      (issue_fresh),
+      .stage_rdata      (key_stage.rdata),
+      .query_exp        (query_exp),
+      .query_row        (query_row),
+      .query_use_next   (use_next),
+      .query_copy       (query_copy),
+      .query_load_block (load_block),
+      .raw_valid        (raw_valid),
+      .raw_score        (raw_score),
+      .busy             (array_busy)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      array_valid <= '0;
-    end else begin
-      array_valid <= {array_valid[ArrayLatency-2:0], issue};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    info_delay[0] <= issue_info;
-    for (int stage = 1; stage < ScoreLatency; stage++) begin
-      info_delay[stage] <= info_delay[stage-1];
-    end
-  end
-
   // SCALING
-  logic raw_valid;
   fp32_t [NumHalves-1:0] mul_a;
   fp32_t [NumHalves-1:0] mul_b;
-  logic [NumHalves-1:0] mul_in_valid;
-  logic [NumHalves-1:0] mul_out_valid;
+  logic  [NumHalves-1:0] mul_in_valid;
+  logic  [NumHalves-1:0] mul_out_valid;
   fp32_t [NumHalves-1:0] scaled;
 
-  assign raw_valid = array_valid[ArrayLatency-1];
-  assign mul_a[0] = const_inject ? compute_job.desc.k_scale : raw_score[0];
+  assign mul_a[0] = const_inject ? k_scale : raw_score[0];
   assign mul_b[0] = const_inject ? (dim128 ? Log2eOverSqrt128 : Log2eOverSqrt64) : job_constant;
   assign mul_in_valid[0] = raw_valid || const_inject;
   assign mul_a[1] = raw_score[1];
@@ -271,83 +263,71 @@ module rpa_score_unit
   end
 
   // OUTPUT QUEUE
-  score_info_t out_info;
-  out_entry_t push_entry;
-  out_entry_t head_entry;
-  logic out_valid;
+  // A transfer record is written at issue and reserves its entry, so the
+  // score of every issued row finds room.
+  transfer_t transfer_out;
+  score_pair_t score_in;
+  score_pair_t score_out;
+  logic score_valid;
 
-  // Credits reserve an entry for every issue. The ready output is left to the
-  // bound checker.
+  // The score count is left to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic out_in_ready;
-  logic [OutCountWidth-1:0] out_count;
+  logic [OutCountWidth-1:0] scores_held;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign out_info = info_delay[ScoreLatency-1];
-  assign push_entry.head = out_info.head;
-  assign push_entry.token = out_info.token;
-  assign push_entry.pair = out_info.pair;
-  assign push_entry.last = out_info.last;
-  assign push_entry.score0 = out_info.masked ? Fp32NegInf : scaled[0];
-  assign push_entry.score1 = out_info.masked ? Fp32NegInf : scaled[1];
+  assign score_in.score0 = scaled[0];
+  assign score_in.score1 = scaled[1];
 
-  rpa_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(out_entry_t))
+  rpa_score_outq #(
+      .Depth      (OutDepth),
+      .RecordWidth($bits(transfer_t)),
+      .ScoreWidth ($bits(score_pair_t))
   ) u_out_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mul_out_valid[1]),
-      .in_ready (out_in_ready),
-      .in_data  (push_entry),
-      .out_valid(out_valid),
-      .out_ready(scores.ready),
-      .out_data (head_entry),
-      .count    (out_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .record_push (transfer_push),
+      .record_in   (transfer_in),
+      .score_push  (mul_out_valid[1]),
+      .score_in    (score_in),
+      .out_valid   (score_valid),
+      .out_ready   (scores.ready),
+      .out_record  (transfer_out),
+      .out_score   (score_out),
+      .records_held(transfers_held),
+      .scores_held (scores_held)
   );
-
-  assign out_pop = out_valid && scores.ready;
 
   // JOB END
   // The marker leaves once both input markers are in and every score of the job is out.
   logic marker_ready;
-  logic marker_sent;
 
-  assign marker_ready = job_live && query_mark_seen && key_mark_seen && fetch_idle && !row_valid
-      && (credits_used == '0);
+  assign marker_ready = job_live && query_mark_seen && key_mark_seen && !page_busy
+      && (transfers_held == '0) && !array_busy;
   assign marker_sent = marker_ready && scores.ready;
-  assign job_clear = marker_sent || !compute_job.active;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_done <= 1'b0;
-    end else if (!compute_job.active) begin
-      job_done <= 1'b0;
-    end else if (marker_sent) begin
-      job_done <= 1'b1;
-    end
-  end
 
   // SCORE STREAM
   always_comb begin
-    scores.valid = out_valid || marker_ready;
-    scores.tag   = compute_job.tag;
-    if (out_valid) begin
-      scores.mark   = MARK_DATA;
-      scores.head   = head_entry.head;
-      scores.token  = head_entry.token;
-      scores.pair   = head_entry.pair;
-      scores.last   = head_entry.last;
-      scores.score0 = head_entry.score0;
-      scores.score1 = head_entry.score1;
-    end else begin
-      scores.mark   = (query_abort || key_abort) ? MARK_ABORT : MARK_END;
-      scores.head   = '0;
-      scores.token  = '0;
-      scores.pair   = 1'b0;
-      scores.last   = 1'b0;
-      scores.score0 = Fp32PosZero;
-      scores.score1 = Fp32PosZero;
+    scores.valid     = score_valid || marker_ready;
+    scores.tag       = compute_job.tag;
+    scores.head      = transfer_out.head;
+    scores.token     = transfer_out.token;
+    scores.row_first = transfer_out.row_first;
+    scores.row_last  = transfer_out.row_last;
+    scores.pair      = transfer_out.pair;
+    scores.last      = transfer_out.last;
+    scores.score0    = score_out.score0;
+    scores.score1    = score_out.score1;
+    scores.mark      = MARK_DATA;
+    if (!score_valid) begin
+      scores.mark      = (query_abort || key_abort) ? MARK_ABORT : MARK_END;
+      scores.head      = '0;
+      scores.token     = '0;
+      scores.row_first = '0;
+      scores.row_last  = '0;
+      scores.pair      = 1'b0;
+      scores.last      = 1'b0;
+      scores.score0    = Fp32PosZero;
+      scores.score1    = Fp32PosZero;
     end
   end
 

@@ -1,10 +1,10 @@
 rpa_elem_decode.sv
 rpa_score_csa.sv
-rpa_score_query_rf.sv
-rpa_score_fetch.sv
-rpa_score_lanes.sv
+rpa_score_query.sv
+rpa_score_issue.sv
 rpa_score_maxexp.sv
-rpa_score_tree.sv
+rpa_score_lanes.sv
 rpa_score_norm.sv
 rpa_score_array.sv
+rpa_score_outq.sv
 rpa_score_unit.sv

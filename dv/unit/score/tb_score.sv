@@ -23,7 +23,9 @@ module tb_score;
   localparam int unsigned ExtraJobs = 12;
   localparam int unsigned AfterResetJobs = 4;
   localparam int unsigned ThroughputPages = 64;
+  localparam int unsigned ShortPages = 24;
   localparam real MinBusy = 0.95;
+  localparam real PageSlack = 1.02;  // steady-state page period against one row product a cycle
   localparam longint unsigned CycleLimit = 2_000_000;
   localparam longint unsigned JobCycleLimit = 60_000;
   localparam int unsigned ReportLimit = 10;
@@ -43,12 +45,15 @@ module tb_score;
   typedef enum int unsigned {
     ENDING_NORMAL,
     ENDING_KEY_ABORT,
-    ENDING_QUERY_ABORT
+    ENDING_QUERY_ABORT,
+    ENDING_MERGE
   } ending_e;
 
   typedef struct {
     head_t head;
     row_t  token;
+    row_t  row_first;
+    row_t  row_last;
     bit    pair;
     bit    last;
     bit [31:0] score0;
@@ -62,7 +67,8 @@ module tb_score;
     bit dim128;
     int unsigned heads;
     int unsigned dim;
-    int unsigned steps;  // array cycles per token row
+    int unsigned passes;  // head passes per page
+    int unsigned reads;  // staging reads per token row and pass
     bit [31:0] k_scale;
     bit [31:0] constant;
     values_e values;
@@ -116,11 +122,22 @@ module tb_score;
   assign compute_job.done_err = ERR_NONE;
   assign compute_job.done_nan = 1'b0;
 
-  // STAGING RING MODEL
-  data_t stage_mem[StageBeats];
+  // K STAGING RING MODEL
+  // Sixteen 64-bit macros read as one 1,024-bit row. Page byte o of a slot
+  // sits in row base + o / 128 at bits 8 (o mod 128), which is macro
+  // (o / 8) mod 16, byte o mod 8.
+  logic [StageReadWidth-1:0] stage_mem[StageRows];
 
   always_ff @(posedge clk) begin
     if (key_stage.ren) key_stage.rdata <= stage_mem[key_stage.addr];
+  end
+
+  initial begin
+    foreach (stage_mem[row]) begin
+      for (int word = 0; word < int'(StageReadWidth / 32); word++) begin
+        stage_mem[row][32*word+:32] = $urandom;
+      end
+    end
   end
 
   // ROW PRODUCT COUNTER
@@ -128,6 +145,17 @@ module tb_score;
 
   always_ff @(posedge clk) begin
     if (row_start) row_starts <= row_starts + 1;
+  end
+
+  // QUERY BEATS OF A LATER JOB
+  // Beats taken for a job other than the running one land in the second slot.
+  longint unsigned early_query_beats = 0;
+
+  always_ff @(posedge clk) begin
+    if (query_in.valid && query_in.ready && (query_in.mark == MARK_DATA) && compute_job.active
+        && (query_in.tag != compute_job.tag)) begin
+      early_query_beats <= early_query_beats + 1;
+    end
   end
 
   // SCORE READY
@@ -245,7 +273,8 @@ module tb_score;
     job.dim128 = dim128;
     job.heads = heads;
     job.dim = dim128 ? 128 : 64;
-    job.steps = dim128 ? heads : (heads + 1) / 2;
+    job.passes = (fmt == FMT_FP8 && !dim128) ? (heads + 1) / 2 : heads;
+    job.reads = (fmt == FMT_BF16 && dim128) ? 2 : 1;
     job.k_scale = random_k_scale();
     job.constant = rpa_dpi_score_constant(job.k_scale, job.dim);
     case ($urandom_range(
@@ -275,6 +304,7 @@ module tb_score;
     ))
       0, 1, 2: job.ending = ENDING_KEY_ABORT;
       3, 4: job.ending = ENDING_QUERY_ABORT;
+      5: job.ending = ENDING_MERGE;
       default: job.ending = ENDING_NORMAL;
     endcase
     job.pages = $urandom_range(5, 0);
@@ -287,6 +317,12 @@ module tb_score;
       job.pages = $urandom_range(2, 0);
       job.query_beats = $urandom_range(job.query_beats - 1, 0);
       job.early_query_mark = 1'b1;
+    end
+
+    // A merge job brings only the two markers
+    if (job.ending == ENDING_MERGE) begin
+      job.pages = 0;
+      job.query_beats = 0;
     end
     job.input_idle = chance(300) ? 0 : $urandom_range(60, 0);
     job.ready_rate = chance(300) ? 100 : $urandom_range(95, 20);
@@ -316,9 +352,14 @@ module tb_score;
     for (int page = 0; page < int'(job.pages); page++) begin
       int unsigned a;
       int unsigned b;
-      if (chance(600)) begin
+      if (chance(450)) begin
         a = 0;
         b = 15;
+      end else if (chance(400)) begin
+        // One to four rows, where a head change cannot hide the query load
+        a = $urandom_range(15, 0);
+        b = a + $urandom_range(3, 0);
+        if (b > 15) b = 15;
       end else begin
         a = $urandom_range(15, 0);
         b = $urandom_range(15, 0);
@@ -377,6 +418,8 @@ module tb_score;
   function automatic score_job make_throughput_job(input int unsigned index, input bit dim128);
     score_job job;
     job = make_job(index, FMT_FP8, dim128, 8);
+    job.k_scale = 32'h3F80_0000;
+    job.constant = rpa_dpi_score_constant(job.k_scale, job.dim);
     job.values = VALUES_NORMAL;
     job.ending = ENDING_NORMAL;
     job.input_idle = 0;
@@ -396,13 +439,30 @@ module tb_score;
     return job;
   endfunction
 
+  // Short pages at G = 8 show from how many rows a head change costs no cycle.
+  function automatic score_job make_short_job(input int unsigned index, input fmt_e fmt,
+                                              input bit dim128, input int unsigned rows);
+    score_job job;
+    job = make_throughput_job(index, dim128);
+    job.fmt = fmt;
+    job.passes = (fmt == FMT_FP8 && !dim128) ? 4 : 8;
+    job.reads = (fmt == FMT_BF16 && dim128) ? 2 : 1;
+    job.pages = ShortPages;
+    foreach (job.rows[i])
+    job.rows[i] = (fmt == FMT_BF16) ? 8'($urandom) : random_fp8(VALUES_NORMAL, 0);
+    for (int page = 0; page < int'(ShortPages); page++) begin
+      job.first[page] = row_t'(page % (PageTokens - rows + 1));
+      job.last[page]  = row_t'(int'(job.first[page]) + rows - 1);
+    end
+    return job;
+  endfunction
+
   // EXPECTED SCORES
   function automatic bit [31:0] expected_score(input score_job job, input int unsigned page,
                                                input int unsigned token, input int unsigned head);
     bit [VectorBits-1:0] query_vec;
     bit [VectorBits-1:0] key_vec;
     int unsigned row_len;
-    if ((token < job.first[page]) || (token > job.last[page])) return Fp32NegInf;
     query_vec = '0;
     key_vec   = '0;
     for (int j = 0; j < int'(job.dim); j++)
@@ -414,16 +474,21 @@ module tb_score;
     return rpa_dpi_score(query_vec, key_vec, (job.fmt == FMT_BF16) ? 1 : 0, job.dim, job.constant);
   endfunction
 
+  // Scores leave in page, head, token order, attended rows only.
   function automatic void build_expected(input score_job job, ref transfer_t expected[$]);
+    bit split;
+    split = (job.fmt == FMT_FP8) && !job.dim128;
     expected.delete();
     for (int page = 0; page < int'(job.pages); page++) begin
-      for (int token = 0; token < int'(PageTokens); token++) begin
-        for (int step = 0; step < int'(job.steps); step++) begin
+      for (int pass = 0; pass < int'(job.passes); pass++) begin
+        for (int token = int'(job.first[page]); token <= int'(job.last[page]); token++) begin
           transfer_t item;
-          item.head   = head_t'(job.dim128 ? step : 2 * step);
-          item.token  = row_t'(token);
-          item.pair   = !job.dim128 && (2 * step + 1 < int'(job.heads));
-          item.last   = (token == PageTokens - 1) && (step == int'(job.steps) - 1);
+          item.head = head_t'(split ? 2 * pass : pass);
+          item.token = row_t'(token);
+          item.row_first = job.first[page];
+          item.row_last = job.last[page];
+          item.pair = split && (2 * pass + 1 < int'(job.heads));
+          item.last = (token == int'(job.last[page])) && (pass == int'(job.passes) - 1);
           item.score0 = expected_score(job, page, token, int'(item.head));
           item.score1 = item.pair ? expected_score(job, page, token, int'(item.head) + 1) : '0;
           expected.push_back(item);
@@ -432,18 +497,23 @@ module tb_score;
     end
   endfunction
 
-  function automatic int unsigned real_rows(input score_job job, input int unsigned pages);
+  function automatic int unsigned page_transfers(input score_job job, input int unsigned pages);
     int unsigned count;
     count = 0;
     for (int page = 0; page < int'(pages); page++) begin
-      count += (int'(job.last[page]) - int'(job.first[page]) + 1) * job.steps;
+      count += (int'(job.last[page]) - int'(job.first[page]) + 1) * job.passes;
     end
     return count;
   endfunction
 
+  // CNT_SCORE increments: one per staging read of an attended row and pass
+  function automatic int unsigned real_rows(input score_job job, input int unsigned pages);
+    return page_transfers(job, pages) * job.reads;
+  endfunction
+
   // INPUT DRIVERS
   // Inputs change at the falling edge and handshakes are sampled at the rising edge.
-  int unsigned pages_presented;  // jobs whose data pages have all been presented
+  int unsigned pages_presented;  // jobs whose last data page has been presented
 
   task automatic query_idle(input int unsigned percent);
     while ($urandom_range(
@@ -465,19 +535,28 @@ module tb_score;
     end
   endtask
 
+  // Only the 8-beat bursts that hold attended rows are written, so the
+  // other rows of the slot keep whatever an earlier page left there.
   task automatic stage_page(input score_job job, input int unsigned page, input int unsigned slot);
-    int unsigned row_beats;
-    row_beats = job.dim * ((job.fmt == FMT_BF16) ? 2 : 1) / BeatBytes;
-    for (int row = 0; row < int'(PageTokens); row++) begin
-      for (int beat = 0; beat < int'(row_beats); beat++) begin
-        data_t data;
-        for (int b = 0; b < int'(BeatBytes); b++) begin
-          data[8*b+:8] = job.rows[page*PageBytes+row*RowBytes+beat*BeatBytes+b];
-        end
-        stage_mem[(slot*PageTokens+row)*row_beats+beat] = data;
-      end
+    int unsigned row_bytes;
+    int unsigned base;
+    int unsigned first_byte;
+    int unsigned end_byte;
+    row_bytes = job.dim * ((job.fmt == FMT_BF16) ? 2 : 1);
+    base = slot * (StageRows / int'(stage_slots(job.fmt, job.dim128)));
+    first_byte = (int'(job.first[page]) * row_bytes / BurstBytes) * BurstBytes;
+    end_byte = ((int'(job.last[page]) + 1) * row_bytes + BurstBytes - 1) / BurstBytes * BurstBytes;
+    for (int offset = int'(first_byte); offset < int'(end_byte); offset++) begin
+      int unsigned token;
+      token = offset / row_bytes;
+      stage_mem[base+offset/128][8*(offset%128)+:8] =
+          job.rows[page*PageBytes+token*RowBytes+offset%row_bytes];
     end
   endtask
+
+  function automatic mark_e end_mark(input score_job job);
+    return ((job.ending == ENDING_NORMAL) || (job.ending == ENDING_MERGE)) ? MARK_END : MARK_ABORT;
+  endfunction
 
   task automatic drive_query(input score_job job);
     int unsigned index;
@@ -505,7 +584,7 @@ module tb_score;
     query_idle(job.input_idle);
     @(negedge clk);
     query_in.valid = 1'b1;
-    query_in.mark  = (job.ending == ENDING_NORMAL) ? MARK_END : MARK_ABORT;
+    query_in.mark  = end_mark(job);
     query_in.tag   = job.tag;
     query_in.data  = data_t'({8{$urandom}});
     @(posedge clk);
@@ -529,6 +608,7 @@ module tb_score;
       key_pages.slot  = StageSlotWidth'(slot);
       key_pages.first = job.first[page];
       key_pages.last  = job.last[page];
+      if (page == int'(job.pages) - 1) pages_presented = job.index + 1;
       @(posedge clk);
       while (!key_pages.ready) @(posedge clk);
     end
@@ -537,7 +617,7 @@ module tb_score;
     page_idle(job.input_idle);
     @(negedge clk);
     key_pages.valid = 1'b1;
-    key_pages.mark  = (job.ending == ENDING_NORMAL) ? MARK_END : MARK_ABORT;
+    key_pages.mark  = end_mark(job);
     key_pages.tag   = job.tag;
     key_pages.slot  = '0;
     key_pages.first = '0;
@@ -548,22 +628,22 @@ module tb_score;
     key_pages.valid = 1'b0;
   endtask
 
+  // The query stream runs ahead of the pages, so the next job's query
+  // arrives while the current job still computes.
   task automatic drive_inputs(input score_job jobs[$]);
-    foreach (jobs[i]) begin
-      fork
-        drive_query(jobs[i]);
-        drive_pages(jobs[i]);
-      join
-    end
+    fork
+      foreach (jobs[i]) drive_query(jobs[i]);
+      foreach (jobs[i]) drive_pages(jobs[i]);
+    join
   endtask
 
   // SCORE CHECKER
   longint unsigned transfers_checked;
   longint unsigned scores_checked;
-  longint unsigned masked_checked;
   longint unsigned special_checked;
   longint unsigned tiny_checked;  // zero or subnormal scores
   real job_busy[$];
+  real job_page_cycles[$];  // steady-state cycles between page ends
 
   task automatic check_job(input score_job job);
     transfer_t expected[$];
@@ -573,17 +653,19 @@ module tb_score;
     longint unsigned start_rows;
     longint unsigned job_cycles;
     longint unsigned job_rows;
+    longint unsigned first_page_end;
+    longint unsigned last_page_end;
     mark_e expected_mark;
     bit done;
 
     build_expected(job, expected);
-    expected_mark = (job.ending == ENDING_NORMAL) ? MARK_END : MARK_ABORT;
+    expected_mark = end_mark(job);
 
     @(negedge clk);
     compute_job.active = 1'b0;
     repeat ($urandom_range(3, 1)) @(negedge clk);
     compute_job.desc = '0;
-    compute_job.desc.op = OP_ATTN_NORM;
+    compute_job.desc.op = (job.ending == ENDING_MERGE) ? OP_MERGE : OP_ATTN_NORM;
     compute_job.desc.fmt = job.fmt;
     compute_job.desc.dim128 = job.dim128;
     compute_job.desc.heads = 4'(job.heads);
@@ -597,6 +679,8 @@ module tb_score;
 
     index = 0;
     pages_out = 0;
+    first_page_end = 0;
+    last_page_end = 0;
     done = 0;
     while (!done) begin
       if (cycle - start_cycle > JobCycleLimit) begin
@@ -614,21 +698,25 @@ module tb_score;
             item = expected[index];
             transfers_checked++;
             scores_checked += item.pair ? 2 : 1;
-            if (item.score0 == Fp32NegInf) masked_checked++;
             if ((item.score0[30:23] == 8'hFF) && (item.score0 != Fp32NegInf)) special_checked++;
             if (item.score0[30:23] == 8'h00) tiny_checked++;
             if ((scores.head != item.head) || (scores.token != item.token)
-                || (scores.pair != item.pair) || (scores.last != item.last)) begin
+                || (scores.pair != item.pair) || (scores.last != item.last)
+                || (scores.row_first != item.row_first) || (scores.row_last != item.row_last)) begin
               fail($sformatf(
-                   "job %0d transfer %0d: head %0d token %0d pair %0d last %0d, expected %0d %0d %0d %0d",
+                   "job %0d transfer %0d: head %0d token %0d rows %0d-%0d pair %0d last %0d, expected %0d %0d %0d-%0d %0d %0d",
                    job.index,
                    index,
                    scores.head,
                    scores.token,
+                   scores.row_first,
+                   scores.row_last,
                    scores.pair,
                    scores.last,
                    item.head,
                    item.token,
+                   item.row_first,
+                   item.row_last,
                    item.pair,
                    item.last
                    ));
@@ -655,7 +743,11 @@ module tb_score;
                    item.score1
                    ));
             end
-            if (item.last) pages_out++;
+            if (item.last) begin
+              pages_out++;
+              if (pages_out == 1) first_page_end = cycle;
+              last_page_end = cycle;
+            end
           end
           index++;
         end else begin
@@ -667,7 +759,7 @@ module tb_score;
                  expected_mark.name()
                  ));
           end
-          if (index != pages_out * PageTokens * job.steps) begin
+          if (index != page_transfers(job, pages_out)) begin
             fail($sformatf("job %0d: marker after a partial page (%0d transfers)", job.index, index
                  ));
           end
@@ -696,6 +788,8 @@ module tb_score;
            ));
     end
     job_busy.push_back(real'(job_rows) / real'(job_cycles));
+    job_page_cycles.push_back(
+        (pages_out > 1) ? real'(last_page_end - first_page_end) / real'(pages_out - 1) : 0.0);
 
     // Nothing may follow the marker while the job stays active
     repeat (4) begin
@@ -706,6 +800,7 @@ module tb_score;
 
   task automatic check_jobs(input score_job jobs[$]);
     job_busy.delete();
+    job_page_cycles.delete();
     foreach (jobs[i]) check_job(jobs[i]);
   endtask
 
@@ -714,18 +809,18 @@ module tb_score;
   logic [15:0] decode_element;
   logic decode_sign;
   logic [7:0] decode_sig;
-  logic signed [8:0] decode_exp;
+  logic [7:0] decode_field;
   logic decode_nan;
   logic decode_inf;
 
   rpa_elem_decode u_decode (
-      .fmt    (decode_fmt),
-      .element(decode_element),
-      .sign   (decode_sign),
-      .sig    (decode_sig),
-      .exp    (decode_exp),
-      .nan    (decode_nan),
-      .inf    (decode_inf)
+      .fmt     (decode_fmt),
+      .element (decode_element),
+      .sign    (decode_sign),
+      .sig     (decode_sig),
+      .field   (decode_field),
+      .nan     (decode_nan),
+      .infinite(decode_inf)
   );
 
   task automatic sweep_decoder();
@@ -734,20 +829,24 @@ module tb_score;
       codes = (fmt == 1) ? 65536 : 256;
       for (int code = 0; code < int'(codes); code++) begin
         bit [31:0] want;
+        bit [ 8:0] exponent;
         decode_fmt = (fmt == 1) ? FMT_BF16 : FMT_FP8;
         decode_element = 16'(code);
         #0.01;
         want = score_ref_decode(code, fmt);
+        exponent = 9'(decode_field) - ((fmt == 1) ? 9'd134 : 9'd14);
         if ((decode_nan != want[30]) || (decode_inf != want[29])
             || (!want[30] && (decode_sign != want[31]))
-            || (!want[30] && !want[29] && ((decode_sig != want[7:0]) || (9'(decode_exp) != want[16:8])))) begin
+            || (!want[30] && !want[29] && ((decode_sig != want[7:0]) || (exponent != want[16:8])))) begin
           fail($sformatf(
                "decode fmt %0d code %04h: sign %0d sig %02h exp %0d nan %0d inf %0d, model %08h",
                fmt,
                code,
                decode_sign,
                decode_sig,
-               decode_exp,
+               $signed(
+                   exponent
+               ),
                decode_nan,
                decode_inf,
                want
@@ -781,7 +880,6 @@ module tb_score;
     pages_presented = 0;
     transfers_checked = 0;
     scores_checked = 0;
-    masked_checked = 0;
     special_checked = 0;
     tiny_checked = 0;
     compute_job.active = 1'b0;
@@ -818,16 +916,16 @@ module tb_score;
       drive_inputs(jobs);
       check_jobs(jobs);
     join
-    $display(
-        "random jobs: %0d, transfers %0d, scores %0d (masked %0d, NaN or infinite %0d, %s %0d)",
-        jobs.size(), transfers_checked, scores_checked, masked_checked, special_checked,
-        "zero or subnormal", tiny_checked);
+    $display("random jobs: %0d, transfers %0d, scores %0d (NaN or infinite %0d, %s %0d)",
+             jobs.size(), transfers_checked, scores_checked, special_checked, "zero or subnormal",
+             tiny_checked);
 
     // Reset in the middle of a job, then a clean job must follow
     tail.delete();
-    tail.push_back(make_job(index, FMT_FP8, 1'b1, 8));
-    tail[0].ending = ENDING_NORMAL;
-    tail[0].pages  = (tail[0].pages == 0) ? 1 : tail[0].pages;
+    do begin
+      tail.delete();
+      tail.push_back(make_job(index, FMT_FP8, 1'b1, 8));
+    end while ((tail[0].ending != ENDING_NORMAL) || (tail[0].pages == 0));
     index++;
     fork
       drive_inputs(tail);
@@ -849,18 +947,62 @@ module tb_score;
     jobs.push_back(make_throughput_job(index, 1'b0));
     index++;
     jobs.push_back(make_throughput_job(index, 1'b1));
+    index++;
     fork
       drive_inputs(jobs);
       check_jobs(jobs);
     join
     foreach (jobs[i]) begin
+      real page_floor;
       if (i < int'(AfterResetJobs)) continue;
-      $display("busy fraction, FP8 d = %0d G = 8 over %0d pages: %0.4f (limit %0.2f)", jobs[i].dim,
-               ThroughputPages, job_busy[i], MinBusy);
+      page_floor = real'(PageTokens * jobs[i].passes * jobs[i].reads);
+      $display(
+          "FP8 d = %0d G = 8 over %0d pages: busy fraction %0.4f (limit %0.2f), %0.2f cycles a page (floor %0.0f)",
+          jobs[i].dim, ThroughputPages, job_busy[i], MinBusy, job_page_cycles[i], page_floor);
       if (job_busy[i] < MinBusy)
         fail($sformatf("busy fraction %0.4f below %0.2f", job_busy[i], MinBusy));
+      if (job_page_cycles[i] > page_floor * PageSlack)
+        fail($sformatf(
+             "%0.2f cycles a page, above %0.2f", job_page_cycles[i], page_floor * PageSlack));
     end
 
+    // A head change is free from five attended rows (four reads load the next
+    // query row), and from three rows for BF16 keys, whose query row takes two
+    // reads at d = 64 and whose rows take two cycles at d = 128. A page change
+    // costs one cycle, because a page item is taken up the cycle after it
+    // appears.
+    jobs.delete();
+    for (int rows = 1; rows <= 6; rows++) begin
+      jobs.push_back(make_short_job(index, FMT_FP8, 1'b1, rows));
+      index++;
+    end
+    for (int rows = 2; rows <= 3; rows++) begin
+      jobs.push_back(make_short_job(index, FMT_BF16, 1'b0, rows));
+      index++;
+      jobs.push_back(make_short_job(index, FMT_BF16, 1'b1, rows));
+      index++;
+    end
+    fork
+      drive_inputs(jobs);
+      check_jobs(jobs);
+    join
+    foreach (jobs[i]) begin
+      int unsigned rows;
+      real page_floor;
+      bit free_change;
+      rows = int'(jobs[i].last[0]) - int'(jobs[i].first[0]) + 1;
+      page_floor = real'(rows * jobs[i].passes * jobs[i].reads + 1);
+      free_change = (jobs[i].fmt == FMT_BF16) ? (rows >= 3) : (rows >= 5);
+      $display("%s d = %0d G = 8, pages of %0d rows: %0.2f cycles a page (floor %0.0f)",
+               (jobs[i].fmt == FMT_BF16) ? "BF16" : "FP8", jobs[i].dim, rows, job_page_cycles[i],
+               page_floor);
+      if (free_change && (job_page_cycles[i] > page_floor))
+        fail($sformatf(
+             "%0.2f cycles a page of %0d rows, above %0.0f", job_page_cycles[i], rows, page_floor));
+    end
+
+    $display("query beats taken for the next job while a job ran: %0d", early_query_beats);
+    if (early_query_beats == 0) fail("no query beat of a later job arrived during a job");
     $display("total: transfers %0d, scores %0d, errors %0d", transfers_checked, scores_checked,
              errors);
     if (errors != 0) $fatal(1, "score unit test FAILED with %0d errors", errors);

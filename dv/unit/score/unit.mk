@@ -2,9 +2,9 @@ SCORE_UNIT_DIR := $(BUILD)/unit/score
 SCORE_UNIT_SEEDS := 1 2 3
 SCORE_UNIT_RTL := rtl/pkg/rpa_pkg.sv rtl/if/rpa_cjob_if.sv rtl/if/rpa_beat_if.sv \
   rtl/if/rpa_page_if.sv rtl/if/rpa_stage_if.sv rtl/if/rpa_score_if.sv rtl/common/rpa_fifo.sv \
-  -F rtl/arith/arith.f -F rtl/score/score.f
+  rtl/common/rpa_ram_1r1w.sv -F rtl/arith/arith.f -F rtl/score/score.f
 SCORE_UNIT_CHK := rtl/checkers/rpa_handshake_chk.sv rtl/checkers/rpa_fifo_chk.sv \
-  -F rtl/score/score_chk.f
+  rtl/checkers/rpa_ram_1r1w_chk.sv -F rtl/score/score_chk.f
 SCORE_UNIT_CPP := $(CURDIR)/dv/model/rpa_model.cpp $(CURDIR)/dv/model/rpa_model_dpi.cpp \
   $(CURDIR)/dv/unit/score/score_ref.cpp
 
