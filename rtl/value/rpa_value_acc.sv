@@ -1,4 +1,4 @@
-// Value accumulator: probability tiles times V strips into FP32 accumulator rows.
+// Value accumulator: probability tiles times V strips read from staging into FP32 accumulator rows.
 module rpa_value_acc
   import rpa_pkg::*;
 (
@@ -11,27 +11,44 @@ module rpa_value_acc
           rpa_acc_if.owner    acc
 );
 
-  localparam int unsigned GroupElems = AccPerRow;
-  localparam int unsigned ElemWidth = 16;
-  localparam int unsigned GroupWidth = 2;
-  localparam int unsigned BeatWidth = 3;
-  localparam int unsigned ElemRowWidth = 4;  // accumulator row within a head
-  localparam int unsigned LaneDepth = AlignSumLatency + 1;  // issue to the accumulator read
+  localparam int unsigned Bytes = StageWordWidth / 8;
+  localparam int unsigned Pairs = Bytes / 2;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned StripWidth = 5;  // up to 32 chunks of a BF16 row at d = 128
+  localparam int unsigned KeyWidth = 9;
+  localparam int unsigned ReferenceWidth = KeyWidth + 1;
+  localparam int unsigned ProductWidth = ProbSigWidth + 4;
+  localparam int unsigned SumWidth = ProductWidth + 13;
+  localparam int unsigned LaneDepth = 6;  // issue to the accumulator read
   localparam int unsigned Flight = ScaleAddLatency + 1;
   localparam int unsigned HazardDepth = Flight;
 
   // JOB
-  fmt_e fmt;
+  // The descriptor fields are taken through a register. A job's first tile comes
+  // well after the job starts, and the bound checker holds that no issue uses a
+  // field of the previous job.
+  logic bf16;
   logic dim128;
   head_t last_head_index;
-  logic [GroupWidth-1:0] last_group_index;
-  logic [BeatWidth-1:0] last_strip_index;
+  logic [StripWidth-1:0] last_strip_index;
+  logic [2:0] strip_bits;
 
-  assign fmt = compute_job.desc.fmt;
-  assign dim128 = compute_job.desc.dim128;
-  assign last_head_index = head_t'(compute_job.desc.heads - 4'd1);
-  assign last_group_index = (fmt == FMT_BF16) ? GroupWidth'(1) : GroupWidth'(3);
-  assign last_strip_index = BeatWidth'(row_beats(fmt, dim128) - 4'd1);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bf16             <= 1'b0;
+      dim128           <= 1'b0;
+      last_head_index  <= '0;
+      strip_bits       <= 3'd3;
+      last_strip_index <= StripWidth'(7);
+    end else begin
+      bf16 <= (compute_job.desc.fmt == FMT_BF16);
+      dim128 <= compute_job.desc.dim128;
+      last_head_index <= head_t'(compute_job.desc.heads - 4'd1);
+      strip_bits <= 3'd3 + 3'(compute_job.desc.fmt == FMT_BF16) + 3'(compute_job.desc.dim128);
+      last_strip_index <= StripWidth'((1 << (3 + int'(compute_job.desc.fmt == FMT_BF16)
+          + int'(compute_job.desc.dim128))) - 1);
+    end
+  end
 
   // STREAM ITEMS
   logic tile_item;
@@ -45,6 +62,7 @@ module rpa_value_acc
   logic page_marked;
   logic page_aborted;
   logic aborting;
+  logic end_take;
 
   assign tile_item = prob_tiles.valid && compute_job.active && (prob_tiles.tag == compute_job.tag)
       && !tile_marked;
@@ -56,124 +74,112 @@ module rpa_value_acc
   assign page_marker = page_item && (value_pages.mark != MARK_DATA);
   assign aborting = tile_aborted || page_aborted;
 
-  // V STRIPS
-  logic end_take;
-  logic page_done;
-  logic strip_ready;
-  logic strip_half;
-  logic strip_release;
-  logic sel_half;
-  logic [GroupWidth-1:0] sel_group;
-  logic [PageTokens-1:0][GroupElems-1:0][ElemWidth-1:0] group_values;
-
-  rpa_value_strip u_strip (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fmt          (fmt),
-      .dim128       (dim128),
-      .flush        (end_take),
-      .page_valid   (page_data && !aborting),
-      .page_slot    (value_pages.slot),
-      .page_first   (value_pages.first),
-      .page_last    (value_pages.last),
-      .page_done    (page_done),
-      .stage_ren    (value_stage.ren),
-      .stage_addr   (value_stage.addr),
-      .stage_rdata  (value_stage.rdata),
-      .strip_ready  (strip_ready),
-      .strip_half   (strip_half),
-      .strip_release(strip_release),
-      .read_half    (sel_half),
-      .read_group   (sel_group),
-      .read_values  (group_values)
-  );
-
-  assign value_pages.ready = page_marker || (page_data && (aborting || page_done));
-
-  // P TILE
-  logic sel_buffer;
-  head_t sel_head;
-  prob_t [PageTokens-1:0] head_probs;
-
-  rpa_value_tile u_tile (
-      .clk   (clk),
-      .we    (prob_tiles.we),
-      .wbuf  (prob_tiles.wbuf),
-      .whead (prob_tiles.whead),
-      .wtoken(prob_tiles.wtoken),
-      .wpair (prob_tiles.wpair),
-      .wprob0(prob_tiles.wprob0),
-      .wprob1(prob_tiles.wprob1),
-      .rbuf  (sel_buffer),
-      .rhead (sel_head),
-      .rprobs(head_probs)
-  );
-
   // ISSUE
-  // Every head takes its turn on a group of 8 elements before the next group
-  // starts. A strip therefore lasts heads times groups cycles, which hides the
-  // load of the other half at G = 8.
+  // Every head takes its turn on a strip before the next strip is read, so a
+  // staging row is read on as many cycles in a row as there are heads.
   head_t head_count;
-  logic [GroupWidth-1:0] group_count;
-  logic [BeatWidth-1:0] strip_count;
+  logic [StripWidth-1:0] strip_count;
   logic last_head;
-  logic last_group;
   logic last_strip;
-  logic [ElemRowWidth-1:0] elem_row;
   logic [AccRowWidth-1:0] issue_row;
+  logic [Halves-1:0] issue_halves;
   logic issue_fresh;
   shift_t issue_shift;
   logic hazard;
+  logic read_enable;
   logic issue;
-  logic tile_done;
+  logic page_done;
 
   logic [LaneDepth-1:0] lane_valid;
   logic [LaneDepth-1:0][AccRowWidth-1:0] lane_row;
+  logic [LaneDepth-1:0][Halves-1:0] lane_halves;
   logic [LaneDepth-1:0] lane_fresh;
   shift_t [LaneDepth-1:0] lane_shift;
 
-  assign last_head = (head_count == last_head_index);
-  assign last_group = (group_count == last_group_index);
+  assign last_head  = (head_count == last_head_index);
   assign last_strip = (strip_count == last_strip_index);
 
-  assign elem_row = (fmt == FMT_BF16) ? {strip_count, group_count[0]}
-      : {strip_count[1:0], group_count};
-  assign issue_row = dim128 ? {head_count, elem_row} : {1'b0, head_count, elem_row[2:0]};
+  // The issue side decodes the format from the strip count width rather than from
+  // the format register, whose fanout into the datapath is large and slow.
+  logic issue_bf16;
+
+  assign issue_bf16 = (strip_bits == 3'd5) || ((strip_bits == 3'd4) && !dim128);
+
+  always_comb begin
+    if (issue_bf16) begin
+      issue_row = dim128 ? {head_count, strip_count[4:1]} : {1'b0, head_count, strip_count[3:1]};
+      issue_halves = strip_count[0] ? 2'b10 : 2'b01;
+    end else begin
+      issue_row = dim128 ? {head_count, strip_count[3:0]} : {1'b0, head_count, strip_count[2:0]};
+      issue_halves = 2'b11;
+    end
+  end
+
   assign issue_fresh = prob_tiles.fresh[head_count];
   assign issue_shift = prob_tiles.shift[head_count];
 
-  // A row is held back while the same row was issued in the last HazardDepth
-  // cycles, because its accumulator read LaneDepth cycles later would come before
-  // that update is written.
+  // A row is held back while an update of the same half row issued in the last
+  // HazardDepth cycles has not been written by the time of its own read.
   always_comb begin
     hazard = 1'b0;
     for (int stage = 0; stage < HazardDepth; stage++) begin
-      hazard = hazard || (lane_valid[stage] && (lane_row[stage] == issue_row));
+      hazard = hazard || (lane_valid[stage] && (lane_row[stage] == issue_row)
+          && ((lane_halves[stage] & issue_halves) != '0));
     end
     hazard = hazard && !issue_fresh;
   end
 
-  assign issue = tile_data && !aborting && strip_ready && !hazard;
-  assign strip_release = issue && last_head && last_group;
-  assign tile_done = strip_release && last_strip;
+  // The tile and staging reads go out without waiting for the hazard check, so the
+  // macro read enables stay off the path to the ready outputs. A read in a hazard
+  // stall cycle is simply repeated.
+  assign read_enable = tile_data && page_data && !aborting;
+  assign issue = read_enable && !hazard;
+  assign page_done = issue && last_head && last_strip;
 
-  assign prob_tiles.ready = tile_marker || (tile_data && (aborting || tile_done));
+  // The attended bit of each probability already marks the page's rows, so the row
+  // range of the V page item is read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic page_rows_unused;
+  assign page_rows_unused  = ^{value_pages.first, value_pages.last};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign prob_tiles.ready  = tile_marker || (tile_data && (aborting || page_done));
+  assign value_pages.ready = page_marker || (page_data && (aborting || page_done));
 
   always_ff @(posedge clk) begin
     if (!rst_n || end_take) begin
       head_count  <= '0;
-      group_count <= '0;
       strip_count <= '0;
     end else if (issue) begin
       head_count <= last_head ? '0 : head_count + head_t'(1);
-      if (last_head) begin
-        group_count <= last_group ? '0 : group_count + GroupWidth'(1);
-        if (last_group) strip_count <= last_strip ? '0 : strip_count + BeatWidth'(1);
-      end
+      if (last_head) strip_count <= last_strip ? '0 : strip_count + StripWidth'(1);
     end
   end
 
-  // LANE PIPELINE
+  // STAGING READ
+  // Slot s of the ring starts at row s times the chunks of a token row.
+  assign value_stage.ren = read_enable;
+  assign value_stage.addr = (StageRowWidth'(value_pages.slot) << strip_bits)
+      | StageRowWidth'(strip_count);
+
+  // P TILE
+  prob_t [PageTokens-1:0] head_probs;
+
+  rpa_value_tile u_tile (
+      .clk    (clk),
+      .we     (prob_tiles.we),
+      .wbuf   (prob_tiles.wbuf),
+      .whead  (prob_tiles.whead),
+      .wtoken (prob_tiles.wtoken),
+      .wprob  (prob_tiles.wprob),
+      .re     (read_enable),
+      .rbuf   (prob_tiles.buffer),
+      .rhead  (head_count),
+      .rrotate(strip_count[RowWidth-1:0] - {head_count, 1'b0}),
+      .rprobs (head_probs)
+  );
+
+  // LANE CONTROL PIPELINE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_valid <= '0;
@@ -183,38 +189,108 @@ module rpa_value_acc
   end
 
   always_ff @(posedge clk) begin
-    lane_row   <= {lane_row[LaneDepth-2:0], issue_row};
-    lane_fresh <= {lane_fresh[LaneDepth-2:0], issue_fresh};
-    lane_shift <= {lane_shift[LaneDepth-2:0], issue_shift};
+    lane_row    <= {lane_row[LaneDepth-2:0], issue_row};
+    lane_halves <= {lane_halves[LaneDepth-2:0], issue_halves};
+    lane_fresh  <= {lane_fresh[LaneDepth-2:0], issue_fresh};
+    lane_shift  <= {lane_shift[LaneDepth-2:0], issue_shift};
   end
+
+  // EXPONENT SEARCH AND PRODUCTS
+  logic [PageTokens-1:0][Bytes-1:0][ProductWidth-1:0] product;
+  logic [PageTokens-1:0][Bytes-1:0][KeyWidth-1:0] key;
+  logic [PageTokens-1:0][Bytes-1:0] sign;
+  logic [Bytes-1:0][ReferenceWidth-1:0] key_reference;
+  logic [Bytes-1:0] nan;
+  logic [Bytes-1:0] pos_inf;
+  logic [Bytes-1:0] neg_inf;
+
+  rpa_value_front u_front (
+      .clk          (clk),
+      .bf16         (bf16),
+      .values       (value_stage.rdata),
+      .probs        (head_probs),
+      .product      (product),
+      .key          (key),
+      .sign         (sign),
+      .key_reference(key_reference),
+      .nan          (nan),
+      .pos_inf      (pos_inf),
+      .neg_inf      (neg_inf)
+  );
+
+  logic [Bytes-1:0][ReferenceWidth-1:0] key_reference_q;
+  logic [Bytes-1:0] nan_q;
+  logic [Bytes-1:0] pos_inf_q;
+  logic [Bytes-1:0] neg_inf_q;
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      sel_buffer <= prob_tiles.buffer;
-      sel_head   <= head_count;
-      sel_half   <= strip_half;
-      sel_group  <= group_count;
-    end
+    key_reference_q <= key_reference;
+    nan_q           <= nan;
+    pos_inf_q       <= pos_inf;
+    neg_inf_q       <= neg_inf;
   end
 
-  // The primitives' own valids are read only by the bound checker, which holds
-  // them against the package latencies that the lane and flight pipelines assume.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [GroupElems-1:0] sum_valid;
-  logic  [ AccPerRow-1:0] result_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  fp32_t [GroupElems-1:0] sums;
+  // ALIGNED SUMS
+  logic [Bytes-1:0][SumWidth-1:0] group_sum;
+  logic [Bytes-1:0][SumWidth-1:0] group_carry;
+  fp32_t [Bytes-1:0] partials;
 
-  rpa_value_lanes u_lanes (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fmt      (fmt),
-      .in_valid (lane_valid[0]),
-      .in_probs (head_probs),
-      .in_values(group_values),
-      .out_valid(sum_valid),
-      .out_sums (sums)
-  );
+  for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
+    logic [1:0][PageTokens-1:0][ProductWidth-1:0] pair_product;
+    logic [1:0][PageTokens-1:0][KeyWidth-1:0] pair_key;
+    logic [1:0][PageTokens-1:0] pair_sign;
+
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      for (genvar token = 0; token < PageTokens; token++) begin : g_token
+        assign pair_product[side][token] = product[token][2*pair+side];
+        assign pair_key[side][token] = key[token][2*pair+side];
+        assign pair_sign[side][token] = sign[token][2*pair+side];
+      end
+    end
+
+    rpa_value_align u_align (
+        .clk          (clk),
+        .bf16         (bf16),
+        .product      (pair_product),
+        .key          (pair_key),
+        .sign         (pair_sign),
+        .key_reference({key_reference[2*pair+1], key_reference[2*pair]}),
+        .sum          ({group_sum[2*pair+1], group_sum[2*pair]}),
+        .carry        ({group_carry[2*pair+1], group_carry[2*pair]})
+    );
+
+    rpa_value_round #(
+        .Merge(1'b1)
+    ) u_round_low (
+        .clk          (clk),
+        .bf16         (bf16),
+        .sum          (group_sum[2*pair]),
+        .carry        (group_carry[2*pair]),
+        .other_sum    (group_sum[2*pair+1]),
+        .other_carry  (group_carry[2*pair+1]),
+        .key_reference(key_reference_q[2*pair]),
+        .nan          (nan_q[2*pair]),
+        .pos_inf      (pos_inf_q[2*pair]),
+        .neg_inf      (neg_inf_q[2*pair]),
+        .partial      (partials[2*pair])
+    );
+
+    rpa_value_round #(
+        .Merge(1'b0)
+    ) u_round_high (
+        .clk          (clk),
+        .bf16         (bf16),
+        .sum          (group_sum[2*pair+1]),
+        .carry        (group_carry[2*pair+1]),
+        .other_sum    ('0),
+        .other_carry  ('0),
+        .key_reference(key_reference_q[2*pair+1]),
+        .nan          (nan_q[2*pair+1]),
+        .pos_inf      (pos_inf_q[2*pair+1]),
+        .neg_inf      (neg_inf_q[2*pair+1]),
+        .partial      (partials[2*pair+1])
+    );
+  end
 
   // MERGE ADDS
   // A merge add is held off while any partial row is between issue and the
@@ -224,6 +300,10 @@ module rpa_value_acc
   logic merge_take;
   logic [Flight-1:0] flight_valid;
   logic [Flight-1:0][AccRowWidth-1:0] flight_row;
+  // The halves in flight are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Flight-1:0][Halves-1:0] flight_halves;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign lane_pending = |lane_valid;
 
@@ -243,30 +323,40 @@ module rpa_value_acc
   logic update_valid;
   logic update_read;
   logic [AccRowWidth-1:0] update_row;
+  logic [Halves-1:0] update_halves;
   shift_t update_shift;
 
   assign partial_update = lane_valid[LaneDepth-1];
   assign update_valid = partial_update || merge_take;
   assign update_read = partial_update ? !lane_fresh[LaneDepth-1] : !acc.afresh;
   assign update_row = partial_update ? lane_row[LaneDepth-1] : acc.arow;
+  assign update_halves = partial_update ? lane_halves[LaneDepth-1] : '1;
   assign update_shift = partial_update ? lane_shift[LaneDepth-1] : acc.ashift;
 
+  // The adders' own valids are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AccPerRow-1:0] result_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rpa_value_update u_update (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .update_valid(update_valid),
-      .update_read (update_read),
-      .update_merge(!partial_update),
-      .update_row  (update_row),
-      .update_shift(update_shift),
-      .update_data (acc.adata),
-      .sums        (sums),
-      .read_enable (acc.ren),
-      .read_row    (acc.raddr),
-      .read_data   (acc.rdata),
-      .flight_valid(flight_valid),
-      .flight_row  (flight_row),
-      .result_valid(result_valid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bf16         (bf16),
+      .update_valid (update_valid),
+      .update_read  (update_read),
+      .update_merge (!partial_update),
+      .update_row   (update_row),
+      .update_halves(update_halves),
+      .update_shift (update_shift),
+      .update_data  (acc.adata),
+      .partials     (partials),
+      .read_enable  (acc.ren),
+      .read_row     (acc.raddr),
+      .read_data    (acc.rdata),
+      .flight_valid (flight_valid),
+      .flight_row   (flight_row),
+      .flight_halves(flight_halves),
+      .result_valid (result_valid)
   );
 
   assign acc.busy = lane_pending || (|flight_valid);

@@ -2,9 +2,9 @@
 module rpa_value_acc_chk
   import rpa_pkg::*;
 #(
-    parameter int unsigned LaneDepth = AlignSumLatency + 1,
+    parameter int unsigned LaneDepth = 6,
     parameter int unsigned Flight = ScaleAddLatency + 1,
-    parameter int unsigned StripHalves = 2
+    parameter int unsigned Halves = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +12,7 @@ module rpa_value_acc_chk
     // COMPUTE JOB
     input logic job_active,
     input tag_t job_tag,
+    input logic [2:0] strip_bits,
 
     // P TILES
     input logic                  tile_valid,
@@ -21,8 +22,10 @@ module rpa_value_acc_chk
     input logic                  tile_buffer,
     input shift_t [NumHeads-1:0] tile_shift,
     input logic   [NumHeads-1:0] tile_fresh,
-    input logic                  tile_we,
+    input logic   [         1:0] tile_we,
     input logic                  tile_wbuf,
+    input head_t  [         1:0] tile_whead,
+    input row_t   [         1:0] tile_wtoken,
 
     // V PAGES AND STAGING
     input logic                       page_valid,
@@ -33,6 +36,7 @@ module rpa_value_acc_chk
     input row_t                       page_first,
     input row_t                       page_last,
     input logic                       stage_ren,
+    input logic  [ StageRowWidth-1:0] stage_addr,
 
     // ACCUMULATOR PORT
     input logic                     acc_ren,
@@ -50,21 +54,17 @@ module rpa_value_acc_chk
 
     // INTERNAL
     input logic                                    issue,
-    input logic                                    sel_buffer,
+    input logic                                    page_done,
     input logic [  LaneDepth-1:0]                  lane_valid,
     input logic                                    merge_take,
     input logic                                    update_valid,
     input logic                                    update_read,
     input logic [AccRowWidth-1:0]                  update_row,
+    input logic [     Halves-1:0]                  update_halves,
     input logic [     Flight-1:0]                  flight_valid,
     input logic [     Flight-1:0][AccRowWidth-1:0] flight_row,
-    input logic [  AccPerRow-1:0]                  sum_valid,
-    input logic [  AccPerRow-1:0]                  result_valid,
-    input logic [StripHalves-1:0]                  strip_full,
-    input logic                                    strip_read_ptr,
-    input logic                                    strip_release,
-    input logic                                    strip_fill_end,
-    input logic                                    strip_fill_half
+    input logic [     Flight-1:0][     Halves-1:0] flight_halves,
+    input logic [  AccPerRow-1:0]                  result_valid
 );
 
   localparam int unsigned MarkWidth = $bits(mark_e);
@@ -127,32 +127,62 @@ module rpa_value_acc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       page_valid && (page_mark == MARK_DATA) |-> page_first <= page_last);
 
-  // TILE BUFFER OWNERSHIP
+  // TILE WRITES
+  // The two writes of one cycle are heads h and h + 1 of one token, or tokens 2i
+  // and 2i + 1 of one head, which the tile layout takes in one write per macro.
+  logic [HeadWidth:0] first_head;
+  logic [HeadWidth:0] second_head;
+
+  assign first_head  = {1'b0, tile_whead[0]};
+  assign second_head = {1'b0, tile_whead[1]};
+
+  tile_write_pair_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &tile_we |-> ((tile_wtoken[0] == tile_wtoken[1])
+                    && ((second_head == first_head + 1) || (first_head == second_head + 1)))
+                   || ((tile_whead[0] == tile_whead[1])
+                    && (tile_wtoken[0][RowWidth-1:1] == tile_wtoken[1][RowWidth-1:1])
+                    && (tile_wtoken[0][0] != tile_wtoken[1][0])));
+
   // From hand-over until it is taken, a tile's buffer belongs to the accumulator.
   presented_buffer_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_valid && (tile_mark == MARK_DATA) && tile_we |-> tile_wbuf != tile_buffer);
+      tile_valid && (tile_mark == MARK_DATA) && (|tile_we) |-> tile_wbuf != tile_buffer);
 
-  issue_from_presented_tile :
+  // ISSUE
+  issue_from_presented_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> tile_valid && (tile_mark == MARK_DATA) && (tile_tag == job_tag));
+      issue |-> tile_valid && (tile_mark == MARK_DATA) && (tile_tag == job_tag)
+                && page_valid && (page_mark == MARK_DATA) && (page_tag == job_tag));
 
-  selected_buffer_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue && !tile_ready |=> lane_valid[0] && tile_valid && (sel_buffer == tile_buffer));
+  // The descriptor fields are registered, so a job issues nothing in its first cycle.
+  logic job_active_q;
+  tag_t job_tag_q;
 
-  // STRIP RING
-  strip_release_of_full_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      strip_release |-> strip_full[strip_read_ptr]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_active_q <= 1'b0;
+      job_tag_q    <= '0;
+    end else begin
+      job_active_q <= job_active;
+      job_tag_q    <= job_tag;
+    end
+  end
 
-  strip_fill_of_free_half :
+  issue_after_job_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      strip_fill_end |-> !strip_full[strip_fill_half]);
+      issue |-> job_active_q && (job_tag_q == job_tag));
 
-  staging_read_for_page :
+  tile_and_page_retire_together :
+  assert property (@(posedge clk) disable iff (!rst_n) page_done |-> tile_ready && page_ready);
+
+  issue_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> stage_ren);
+
+  staging_read_in_page_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_ren |-> page_valid && (page_mark == MARK_DATA) && (page_tag == job_tag));
+      stage_ren |-> page_valid && (page_mark == MARK_DATA)
+                    && ((stage_addr >> strip_bits) == StageRowWidth'(page_slot)));
 
   // ACCUMULATOR HAZARDS
   logic row_in_flight;
@@ -160,7 +190,8 @@ module rpa_value_acc_chk
   always_comb begin
     row_in_flight = 1'b0;
     for (int stage = 0; stage < Flight; stage++) begin
-      row_in_flight = row_in_flight || (flight_valid[stage] && (flight_row[stage] == update_row));
+      row_in_flight = row_in_flight || (flight_valid[stage] && (flight_row[stage] == update_row)
+          && ((flight_halves[stage] & update_halves) != '0));
     end
   end
 
@@ -174,26 +205,15 @@ module rpa_value_acc_chk
   writeback_read_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) acc_ren |-> !acc_busy);
 
-  // PRIMITIVE LATENCIES
-  logic partial_update_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      partial_update_q <= 1'b0;
-    end else begin
-      partial_update_q <= lane_valid[LaneDepth-1];
-    end
-  end
-
-  partial_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_valid == {AccPerRow{partial_update_q}});
-
   add_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid == {AccPerRow{flight_valid[Flight-1]}});
 
   // END EVENT
+  // Jobs may follow each other with the compute job left active, so the end seen is
+  // kept with its tag.
   logic ended;
+  tag_t ended_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !job_active) begin
@@ -203,69 +223,74 @@ module rpa_value_acc_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (acc_evalid && acc_eready) ended_tag <= job_tag;
+  end
+
   one_end_per_job :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_evalid |-> !ended && job_active);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_evalid |-> job_active && !(ended && (ended_tag == job_tag)));
 
   end_tag_current :
   assert property (@(posedge clk) disable iff (!rst_n) acc_evalid |-> acc_etag == job_tag);
 
   end_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) !acc_evalid ##1 acc_evalid |-> !acc_busy);
-
+  assert property (@(posedge clk) disable iff (!rst_n) acc_evalid |-> !acc_busy);
 
 endmodule
 
 bind rpa_value_acc rpa_value_acc_chk #(
     .LaneDepth(LaneDepth),
-    .Flight   (Flight)
+    .Flight   (Flight),
+    .Halves   (Halves)
 ) u_value_acc_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .job_active     (compute_job.active),
-    .job_tag        (compute_job.tag),
-    .tile_valid     (prob_tiles.valid),
-    .tile_ready     (prob_tiles.ready),
-    .tile_mark      (prob_tiles.mark),
-    .tile_tag       (prob_tiles.tag),
-    .tile_buffer    (prob_tiles.buffer),
-    .tile_shift     (prob_tiles.shift),
-    .tile_fresh     (prob_tiles.fresh),
-    .tile_we        (prob_tiles.we),
-    .tile_wbuf      (prob_tiles.wbuf),
-    .page_valid     (value_pages.valid),
-    .page_ready     (value_pages.ready),
-    .page_mark      (value_pages.mark),
-    .page_tag       (value_pages.tag),
-    .page_slot      (value_pages.slot),
-    .page_first     (value_pages.first),
-    .page_last      (value_pages.last),
-    .stage_ren      (value_stage.ren),
-    .acc_ren        (acc.ren),
-    .acc_avalid     (acc.avalid),
-    .acc_aready     (acc.aready),
-    .acc_arow       (acc.arow),
-    .acc_adata      (acc.adata),
-    .acc_ashift     (acc.ashift),
-    .acc_afresh     (acc.afresh),
-    .acc_busy       (acc.busy),
-    .acc_evalid     (acc.evalid),
-    .acc_eready     (acc.eready),
-    .acc_emark      (acc.emark),
-    .acc_etag       (acc.etag),
-    .issue          (issue),
-    .sel_buffer     (sel_buffer),
-    .lane_valid     (lane_valid),
-    .merge_take     (merge_take),
-    .update_valid   (update_valid),
-    .update_read    (update_read),
-    .update_row     (update_row),
-    .flight_valid   (flight_valid),
-    .flight_row     (flight_row),
-    .sum_valid      (sum_valid),
-    .result_valid   (result_valid),
-    .strip_full     (u_strip.full),
-    .strip_read_ptr (u_strip.read_ptr),
-    .strip_release  (strip_release),
-    .strip_fill_end (u_strip.fill_valid && u_strip.fill_last),
-    .strip_fill_half(u_strip.fill_half)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_active   (compute_job.active),
+    .job_tag      (compute_job.tag),
+    .strip_bits   (strip_bits),
+    .tile_valid   (prob_tiles.valid),
+    .tile_ready   (prob_tiles.ready),
+    .tile_mark    (prob_tiles.mark),
+    .tile_tag     (prob_tiles.tag),
+    .tile_buffer  (prob_tiles.buffer),
+    .tile_shift   (prob_tiles.shift),
+    .tile_fresh   (prob_tiles.fresh),
+    .tile_we      (prob_tiles.we),
+    .tile_wbuf    (prob_tiles.wbuf),
+    .tile_whead   (prob_tiles.whead),
+    .tile_wtoken  (prob_tiles.wtoken),
+    .page_valid   (value_pages.valid),
+    .page_ready   (value_pages.ready),
+    .page_mark    (value_pages.mark),
+    .page_tag     (value_pages.tag),
+    .page_slot    (value_pages.slot),
+    .page_first   (value_pages.first),
+    .page_last    (value_pages.last),
+    .stage_ren    (value_stage.ren),
+    .stage_addr   (value_stage.addr),
+    .acc_ren      (acc.ren),
+    .acc_avalid   (acc.avalid),
+    .acc_aready   (acc.aready),
+    .acc_arow     (acc.arow),
+    .acc_adata    (acc.adata),
+    .acc_ashift   (acc.ashift),
+    .acc_afresh   (acc.afresh),
+    .acc_busy     (acc.busy),
+    .acc_evalid   (acc.evalid),
+    .acc_eready   (acc.eready),
+    .acc_emark    (acc.emark),
+    .acc_etag     (acc.etag),
+    .issue        (issue),
+    .page_done    (page_done),
+    .lane_valid   (lane_valid),
+    .merge_take   (merge_take),
+    .update_valid (update_valid),
+    .update_read  (update_read),
+    .update_row   (update_row),
+    .update_halves(update_halves),
+    .flight_valid (flight_valid),
+    .flight_row   (flight_row),
+    .flight_halves(flight_halves),
+    .result_valid (result_valid)
 );

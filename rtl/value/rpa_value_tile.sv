@@ -1,45 +1,104 @@
-// Double-buffered probability tile written by the softmax and read one head at a time.
+// Double-buffered probability tile in eight register-file macros, read one head at a time.
 module rpa_value_tile
   import rpa_pkg::*;
 #(
-    localparam int unsigned Buffers = 2
+    localparam int unsigned Macros = 8,
+    localparam int unsigned Depth = 16,  // two buffers of eight heads
+    localparam int unsigned TileAddrWidth = $clog2(Depth),
+    localparam int unsigned MacroSelWidth = $clog2(Macros),
+    localparam int unsigned ProbWidth = $bits(prob_t),
+    localparam int unsigned WordWidth = 2 * ProbWidth,
+    localparam int unsigned WriteLanes = 2
 ) (
     input logic clk,
 
     // SOFTMAX WRITES
-    input logic  we,
-    input logic  wbuf,
-    input head_t whead,
-    input row_t  wtoken,
-    input logic  wpair,
-    input prob_t wprob0,
-    input prob_t wprob1,
+    input logic  [WriteLanes-1:0] we,
+    input logic                   wbuf,
+    input head_t [WriteLanes-1:0] whead,
+    input row_t  [WriteLanes-1:0] wtoken,
+    input prob_t [WriteLanes-1:0] wprob,
 
-    // HEAD READ
+    // HEAD READ, DATA ONE CYCLE LATER
+    input  logic                   re,
     input  logic                   rbuf,
     input  head_t                  rhead,
+    input  row_t                   rrotate,  // lane m takes the probability at position m - rrotate
     output prob_t [PageTokens-1:0] rprobs
 );
 
-  // Declared packed to keep synthesis from inferring a memory for the tile.
-  prob_t [Buffers-1:0][NumHeads-1:0][PageTokens-1:0] tile;
-  head_t pair_head;
+  // Token t of head h sits in macro (t / 2 + h) mod 8, in word half t mod 2, at row
+  // {buffer, h}. Heads h and h + 1 of one token then land in two macros, and tokens 2i
+  // and 2i + 1 of one head share a word, so either pair of softmax writes takes one
+  // write per macro. A read of head h returns token t at position (t + 2 h) mod 16.
 
-  assign pair_head = whead + head_t'(1);
+  logic [WriteLanes-1:0][MacroSelWidth-1:0] target;
+  logic [Macros-1:0][WordWidth-1:0] macro_rdata;
+  row_t rotate_q;
 
-  // WRITE PORT
+  for (genvar lane = 0; lane < WriteLanes; lane++) begin : g_target
+    assign target[lane] = wtoken[lane][RowWidth-1:1] + MacroSelWidth'(whead[lane]);
+  end
+
+  // MACROS
+  for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
+    logic [WriteLanes-1:0] hit;
+    logic macro_we;
+    logic [TileAddrWidth-1:0] macro_waddr;
+    logic [WordWidth-1:0] macro_wdata;
+    logic [WordWidth-1:0] macro_wmask;
+
+    for (genvar lane = 0; lane < WriteLanes; lane++) begin : g_hit
+      assign hit[lane] = we[lane] && (target[lane] == MacroSelWidth'(macro));
+    end
+
+    assign macro_we = |hit;
+    assign macro_waddr = hit[0] ? {wbuf, whead[0]} : {wbuf, whead[1]};
+
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      logic from_first;
+      logic from_second;
+
+      assign from_first = hit[0] && (wtoken[0][0] == 1'(half));
+      assign from_second = hit[1] && (wtoken[1][0] == 1'(half));
+      assign macro_wdata[half*ProbWidth+:ProbWidth] = from_first ? wprob[0] : wprob[1];
+      assign macro_wmask[half*ProbWidth+:ProbWidth] = {ProbWidth{from_first || from_second}};
+    end
+
+    rpa_ram_1r1w #(
+        .Depth     (Depth),
+        .Width     (WordWidth),
+        .MacroDepth(StageRows)
+    ) u_ram (
+        .clk  (clk),
+        .we   (macro_we),
+        .waddr(macro_waddr),
+        .wdata(macro_wdata),
+        .wmask(macro_wmask),
+        .re   (re),
+        .raddr({rbuf, rhead}),
+        .rdata(macro_rdata[macro])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    if (we) begin
-      tile[wbuf][whead][wtoken] <= wprob0;
-      if (wpair) tile[wbuf][pair_head][wtoken] <= wprob1;
+    if (re) rotate_q <= rrotate;
+  end
+
+  // ROTATION
+  prob_t [RowWidth:0][PageTokens-1:0] level;
+
+  for (genvar position = 0; position < PageTokens; position++) begin : g_unpack
+    assign level[0][position] = macro_rdata[position/2][(position%2)*ProbWidth+:ProbWidth];
+  end
+
+  for (genvar step = 0; step < RowWidth; step++) begin : g_rotate
+    for (genvar position = 0; position < PageTokens; position++) begin : g_position
+      localparam int unsigned Source = (position + PageTokens - (1 << step)) % PageTokens;
+      assign level[step+1][position] = rotate_q[step] ? level[step][Source] : level[step][position];
     end
   end
 
-  // READ PORT
-  always_comb begin
-    for (int token = 0; token < PageTokens; token++) begin
-      rprobs[token] = tile[rbuf][rhead][token];
-    end
-  end
+  assign rprobs = level[RowWidth];
 
 endmodule

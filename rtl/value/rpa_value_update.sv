@@ -1,22 +1,26 @@
-// Accumulator RAM with its read-modify-write pipeline for partial and merge updates.
+// Accumulator RAM in two half-row banks with its read-modify-write pipeline for partial and merge updates.
 module rpa_value_update
   import rpa_pkg::*;
 #(
-    localparam int unsigned Flight = ScaleAddLatency + 1
+    localparam int unsigned Flight = ScaleAddLatency + 1,
+    localparam int unsigned Halves = 2,
+    localparam int unsigned HalfElems = AccPerRow / Halves
 ) (
     input logic clk,
     input logic rst_n,
+    input logic bf16,
 
     // UPDATE REQUEST
     input logic                     update_valid,
-    input logic                     update_read,   // the update needs the old row
-    input logic                     update_merge,  // shift applies to the merge input
+    input logic                     update_read,    // the update needs the old row
+    input logic                     update_merge,   // shift applies to the merge input
     input logic   [AccRowWidth-1:0] update_row,
+    input logic   [     Halves-1:0] update_halves,
     input shift_t                   update_shift,
-    input data_t                    update_data,   // merge input
+    input data_t                    update_data,    // merge input
 
     // PARTIALS, ONE CYCLE AFTER THE REQUEST
-    input fp32_t [AccPerRow-1:0] sums,
+    input fp32_t [AccPerRow-1:0] partials,
 
     // WRITE-BACK READ PORT
     input  logic                    read_enable,
@@ -26,17 +30,15 @@ module rpa_value_update
     // UPDATES IN FLIGHT
     output logic [   Flight-1:0]                  flight_valid,
     output logic [   Flight-1:0][AccRowWidth-1:0] flight_row,
+    output logic [   Flight-1:0][     Halves-1:0] flight_halves,
     output logic [AccPerRow-1:0]                  result_valid
 );
 
   localparam int unsigned WriteStage = Flight - 1;
+  localparam int unsigned HalfWidth = DataWidth / Halves;
   localparam fp32_t NegativeZero = 32'h8000_0000;
 
-  logic ram_re;
-  logic [AccRowWidth-1:0] ram_raddr;
   fp32_t [AccPerRow-1:0] ram_rdata;
-  logic ram_we;
-  logic [AccRowWidth-1:0] ram_waddr;
   fp32_t [AccPerRow-1:0] ram_wdata;
 
   logic operand_read;
@@ -49,23 +51,32 @@ module rpa_value_update
   logic [AccPerRow-1:0] keep_sign;
   logic [ScaleAddLatency-1:0][AccPerRow-1:0] keep_sign_q;
 
-  // RAM READ PORT
-  // Write-back reads take the port outright. They come only while no update is in flight.
-  assign ram_re = read_enable || (update_valid && update_read);
-  assign ram_raddr = read_enable ? read_row : update_row;
+  // HALF-ROW BANKS
+  // A BF16 update reads and writes only its own half, so the two halves of one row
+  // can be in flight together. Write-back reads take both ports outright and come
+  // only while no update is in flight.
+  for (genvar half = 0; half < Halves; half++) begin : g_bank
+    logic bank_re;
+    logic [AccRowWidth-1:0] bank_raddr;
 
-  rpa_ram_1r1w #(
-      .Depth(AccRows),
-      .Width(DataWidth)
-  ) u_ram (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .re   (ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata)
-  );
+    assign bank_re = read_enable || (update_valid && update_read && update_halves[half]);
+    assign bank_raddr = read_enable ? read_row : update_row;
+
+    rpa_ram_1r1w #(
+        .Depth     (AccRows),
+        .Width     (HalfWidth),
+        .MacroDepth(AccRows)
+    ) u_ram (
+        .clk  (clk),
+        .we   (flight_valid[WriteStage] && flight_halves[WriteStage][half]),
+        .waddr(flight_row[WriteStage]),
+        .wdata(ram_wdata[half*HalfElems+:HalfElems]),
+        .wmask('1),
+        .re   (bank_re),
+        .raddr(bank_raddr),
+        .rdata(ram_rdata[half*HalfElems+:HalfElems])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,7 +100,8 @@ module rpa_value_update
   end
 
   always_ff @(posedge clk) begin
-    flight_row <= {flight_row[Flight-2:0], update_row};
+    flight_row    <= {flight_row[Flight-2:0], update_row};
+    flight_halves <= {flight_halves[Flight-2:0], update_halves};
   end
 
   always_ff @(posedge clk) begin
@@ -102,14 +114,19 @@ module rpa_value_update
   end
 
   // SCALED ADDS
+  // A BF16 strip yields four partials on the even outputs, and both halves of the
+  // row take them. Only the half in the request is written.
   for (genvar elem = 0; elem < AccPerRow; elem++) begin : g_add
     fp32_t old_value;
+    fp32_t partial;
     fp32_t new_value;
 
     assign old_value = operand_read ? ram_rdata[elem] : Fp32PosZero;
-    assign new_value = operand_merge ? operand_data[elem] : sums[elem];
+    assign partial = bf16 ? partials[2*(elem%HalfElems)] : partials[elem];
+    assign new_value = operand_merge ? operand_data[elem] : partial;
+    assign keep_sign[elem] = !operand_merge && !operand_read && (partial == NegativeZero);
 
-    rpa_fp32_scale_add u_scale_add (
+    rpa_value_add u_scale_add (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (flight_valid[0]),
@@ -124,21 +141,11 @@ module rpa_value_update
 
   // FRESH NEGATIVE ZERO
   // A fresh row takes its partial through the adder with a zero addend. That is
-  // exact for every partial except -0 (a negative partial that underflowed),
-  // which the adder returns as +0, and the sign is put back at the write.
-  always_comb begin
-    for (int elem = 0; elem < AccPerRow; elem++) begin
-      keep_sign[elem] = !operand_merge && !operand_read && (sums[elem] == NegativeZero);
-    end
-  end
-
+  // exact for every partial except -0 (a negative partial that underflowed), which
+  // the adder returns as +0, and the sign is put back at the write.
   always_ff @(posedge clk) begin
     keep_sign_q <= {keep_sign_q[ScaleAddLatency-2:0], keep_sign};
   end
-
-  // WRITE
-  assign ram_we = flight_valid[WriteStage];
-  assign ram_waddr = flight_row[WriteStage];
 
   always_comb begin
     for (int elem = 0; elem < AccPerRow; elem++) begin

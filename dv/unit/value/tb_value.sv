@@ -2,10 +2,11 @@ module tb_value;
   import rpa_pkg::*;
   import tb_value_pkg::*;
 
-  localparam int unsigned RandomJobs = 120;
+  localparam int unsigned RandomJobs = 110;
   localparam int unsigned RatePages = 8;
-  localparam int unsigned RateRows = 128;  // update rows of one page at G = 8, d = 128
-  localparam longint unsigned CycleLimit = 300_000;
+  localparam int unsigned RateCycles = 128;  // strips times heads of one page at G = 8, FP8, d = 128
+  localparam int unsigned Rotations = 16;
+  localparam longint unsigned CycleLimit = 400_000;
 
   logic clk;
   logic rst_n;
@@ -37,6 +38,8 @@ module tb_value;
   int hazard_cycles;
   int abort_jobs;
   int jobs_done;
+  int rotation_seen[Rotations];
+  int half_row_pairs;  // BF16 updates of both halves of a row on consecutive cycles
   longint unsigned tile_taken_cycle[$];
   bit verbose;
 
@@ -64,6 +67,42 @@ module tb_value;
       $display("%0d: end event tag %0d mark %0d", cycle, acc.etag, acc.emark);
   end
 
+  // COVERAGE OF THE STRIP ROTATION AND THE HALF-ROW UPDATES
+  // The rotation that lines the tile up with a strip is (chunk - 2 head) mod 16, read
+  // from the tb's own issue count, not from the design.
+  int issue_index;
+  logic [AccRowWidth-1:0] last_update_row;
+  logic [1:0] last_update_halves;
+  bit last_update_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_index = 0;
+      last_update_valid = 1'b0;
+    end else begin
+      if (acc.evalid && acc.eready) issue_index = 0;
+      if (u_dut.issue) begin
+        int heads;
+        int chunk;
+        int head;
+        heads = int'(compute_job.desc.heads);
+        head = issue_index % heads;
+        chunk = (issue_index / heads) % (8 << (int'(compute_job.desc.fmt == FMT_BF16)
+            + int'(compute_job.desc.dim128)));
+        rotation_seen[(chunk-2*head+32)%16]++;
+        issue_index++;
+      end
+      if (u_dut.update_valid && !u_dut.merge_take) begin
+        if (last_update_valid && last_update_row == u_dut.update_row
+            && (last_update_halves & u_dut.update_halves) == '0)
+          half_row_pairs++;
+      end
+      last_update_valid = u_dut.update_valid;
+      last_update_row = u_dut.update_row;
+      last_update_halves = u_dut.update_halves;
+    end
+  end
+
   // JOB LIST
   function automatic job_c new_job(input int index, input fmt_e fmt, input bit dim128,
                                    input int heads);
@@ -80,6 +119,32 @@ module tb_value;
     return job;
   endfunction
 
+  // Attended tokens whose probability underflowed, with NaN or infinity in their value,
+  // beside masked tokens that hold the same specials.
+  function automatic void plant_specials(job_c job);
+    foreach (job.pages[number]) begin
+      page_c page;
+      int chosen;
+      page   = job.pages[number];
+      chosen = int'(page.first) + pick(int'(page.last) - int'(page.first) + 1);
+      for (int head = 0; head < job.heads; head++) begin
+        if (page.probs[head][chosen].attended) page.probs[head][chosen] = underflow_prob();
+      end
+      if (job.fmt == FMT_BF16) begin
+        for (int index = 0; index < job.dim(); index += 3) begin
+          logic [15:0] special;
+          special = (index % 9 == 0) ? 16'h7FC1 : ((index % 9 == 3) ? 16'h7F80 : 16'hFF80);
+          page.bytes[chosen][2*index] = special[7:0];
+          page.bytes[chosen][2*index+1] = special[15:8];
+        end
+      end else begin
+        for (int index = 0; index < job.dim(); index += 3) begin
+          page.bytes[chosen][index] = (index % 2 == 0) ? 8'h7F : 8'hFF;
+        end
+      end
+    end
+  endfunction
+
   task automatic plan_jobs();
     job_c job;
     int   index;
@@ -88,19 +153,41 @@ module tb_value;
     // rate job first: G = 8, FP8, d = 128, no backpressure
     job = new_job(index++, FMT_FP8, 1'b1, 8);
     job.nogap = 1'b1;
-    job.make_pages(RatePages, 1'b1);
+    job.make_pages(RatePages, 1'b1, 20);
     job.tile_count = RatePages;
     job.page_count = RatePages;
     jobs.push_back(job);
 
+    // every format and size at G = 1, back to back, which puts the two half-row
+    // updates of a BF16 row on consecutive cycles
+    for (int size = 0; size < 4; size++) begin
+      job = new_job(index++, (size % 2 == 1) ? FMT_BF16 : FMT_FP8, size >= 2, 1);
+      job.nogap = 1'b1;
+      job.make_pages(3, 1'b0, 30);
+      job.tile_count = job.pages.size();
+      job.page_count = job.pages.size();
+      jobs.push_back(job);
+    end
+
+    // planted specials in both formats and sizes
+    for (int size = 0; size < 4; size++) begin
+      job = new_job(index++, (size % 2 == 1) ? FMT_BF16 : FMT_FP8, size >= 2, 1 + pick(8));
+      job.make_pages(2 + pick(3), 1'b0, 0);
+      plant_specials(job);
+      job.tile_count = job.pages.size();
+      job.page_count = job.pages.size();
+      jobs.push_back(job);
+    end
+
     for (int number = 0; number < RandomJobs; number++) begin
       int roll;
-      job  = new_job(index++, chance(50) ? FMT_BF16 : FMT_FP8, chance(50), 1 + pick(8));
+      job = new_job(index++, chance(50) ? FMT_BF16 : FMT_FP8, chance(50), 1 + pick(8));
+      job.nogap = chance(15);
       roll = pick(100);
       if (roll < 18) begin
         job.make_adds(1 + pick(3));
       end else begin
-        job.make_pages((roll < 24) ? 0 : 1 + pick(6), 1'b0);
+        job.make_pages((roll < 24) ? 0 : 1 + pick(6), 1'b0, 20);
       end
       job.tile_count = job.pages.size();
       job.page_count = job.pages.size();
@@ -121,7 +208,7 @@ module tb_value;
     // a second rate job at the end, after the accumulators hold mixed state
     job = new_job(index++, FMT_FP8, 1'b1, 8);
     job.nogap = 1'b1;
-    job.make_pages(RatePages, 1'b1);
+    job.make_pages(RatePages, 1'b1, 20);
     job.tile_count = RatePages;
     job.page_count = RatePages;
     jobs.push_back(job);
@@ -133,10 +220,18 @@ module tb_value;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 1'b0;
     void'($urandom(seed));
+    if (!model_layout_ok()) begin
+      $fatal(1, "reference model probability layout differs from the %0d bits the tb packs",
+             ModelProbBits);
+    end
+    rule_checks = 0;
+    masked_special_lanes = 0;
     model = new();
     errors = 0;
     rows_checked = 0;
     foreach (class_count[index]) class_count[index] = 0;
+    foreach (rotation_seen[index]) rotation_seen[index] = 0;
+    half_row_pairs = 0;
     pages_checked = 0;
     adds_done = 0;
     hazard_cycles = 0;
@@ -166,18 +261,23 @@ module tb_value;
       compute_job.desc <= jobs[number].desc();
       @(posedge clk);
       while (jobs_done <= number) @(posedge clk);
-      compute_job.active <= 1'b0;
-      repeat (1 + pick(3)) @(posedge clk);
+      if (!jobs[number].nogap) begin
+        compute_job.active <= 1'b0;
+        repeat (1 + pick(3)) @(posedge clk);
+      end
     end
+    compute_job.active <= 1'b0;
 
     report();
   end
 
   // SOFTMAX SIDE: TILE WRITES AND HAND-OVER
+  // A cycle writes one probability, or heads h and h + 1 of one token, or tokens 2i
+  // and 2i + 1 of one head, on either lane order.
   typedef struct {
-    head_t head;
-    row_t token;
-    bit pair;
+    int count;
+    head_t head[2];
+    row_t token[2];
   } tile_write_t;
 
   int tile_job;
@@ -192,33 +292,52 @@ module tb_value;
   int ready_pages[$];
 
   function automatic void plan_tile_writes(job_c job);
-    tile_write_t op;
+    bit done[NumHeads][PageTokens];
+    int order[$];
     tile_ops.delete();
-    for (int head = 0; head < job.heads; head++) begin
+    for (int head = 0; head < NumHeads; head++) begin
       for (int token = 0; token < PageTokens; token++) begin
-        op.head  = head_t'(head);
-        op.token = row_t'(token);
-        op.pair  = 1'b0;
-        tile_ops.push_back(op);
+        done[head][token] = (head >= job.heads);
+        if (head < job.heads) order.push_back(head * PageTokens + token);
       end
     end
-    // pair adjacent heads of one token where the draw allows it
-    for (int index = 0; index < tile_ops.size(); index++) begin
-      bit pair_draw;
-      pair_draw = job.nogap || chance(60);
-      if (tile_ops[index].head[0] == 1'b0 && int'(tile_ops[index].head) + 1 < job.heads
-          && pair_draw) begin
-        for (int other = index + 1; other < tile_ops.size(); other++) begin
-          if (tile_ops[other].token == tile_ops[index].token
-              && tile_ops[other].head == tile_ops[index].head + head_t'(1)) begin
-            tile_ops[index].pair = 1'b1;
-            tile_ops.delete(other);
-            break;
-          end
-        end
+    order.shuffle();
+    foreach (order[number]) begin
+      tile_write_t op;
+      int head;
+      int token;
+      int roll;
+      head  = order[number] / PageTokens;
+      token = order[number] % PageTokens;
+      if (done[head][token]) continue;
+      done[head][token] = 1'b1;
+      op.count = 1;
+      op.head[0] = head_t'(head);
+      op.token[0] = row_t'(token);
+      op.head[1] = op.head[0];
+      op.token[1] = op.token[0];
+      roll = pick(100);
+      if (roll < 40 && head + 1 < job.heads && !done[head+1][token]) begin
+        done[head+1][token] = 1'b1;
+        op.count = 2;
+        op.head[1] = head_t'(head + 1);
+      end else if (roll < 80 && !done[head][token^1]) begin
+        done[head][token^1] = 1'b1;
+        op.count = 2;
+        op.token[1] = row_t'(token ^ 1);
       end
+      if (op.count == 2 && chance(50)) begin
+        head_t head_swap;
+        row_t  token_swap;
+        head_swap   = op.head[0];
+        token_swap  = op.token[0];
+        op.head[0]  = op.head[1];
+        op.token[0] = op.token[1];
+        op.head[1]  = head_swap;
+        op.token[1] = token_swap;
+      end
+      tile_ops.push_back(op);
     end
-    tile_ops.shuffle();
   endfunction
 
   always @(posedge clk) begin
@@ -232,7 +351,7 @@ module tb_value;
       tile_ops.delete();
       ready_buffers.delete();
       ready_pages.delete();
-      prob_tiles.we <= 1'b0;
+      prob_tiles.we <= '0;
       prob_tiles.valid <= 1'b0;
     end else if (tile_job < jobs.size()) begin
       job_c job;
@@ -246,7 +365,7 @@ module tb_value;
         presenting = 1'b0;
         if (prob_tiles.mark == MARK_DATA) begin
           tile_busy[prob_tiles.buffer] = 1'b0;
-          if (job.nogap) tile_taken_cycle.push_back(cycle);
+          if (job.index == 0 || job.index == jobs.size() - 1) tile_taken_cycle.push_back(cycle);
         end else begin
           tile_job = tile_job + 1;
           tile_written = 0;
@@ -287,7 +406,7 @@ module tb_value;
       end
 
       // tile writes into a free buffer, only for the running job
-      prob_tiles.we <= 1'b0;
+      prob_tiles.we <= '0;
       if (tile_job < jobs.size() && !tile_marker_sent && compute_job.active
           && compute_job.tag == job.tag) begin
         if (tile_ops.size() == 0 && tile_written < job.tile_count) begin
@@ -304,15 +423,20 @@ module tb_value;
         if (tile_ops.size() > 0 && (job.nogap || chance(75))) begin
           tile_write_t op;
           page_c page;
-          op   = tile_ops.pop_front();
+          logic [1:0] lanes;
+          op = tile_ops.pop_front();
           page = job.pages[tile_op_page];
-          prob_tiles.we <= 1'b1;
+          lanes = (op.count == 2) ? 2'b11 : (chance(50) ? 2'b01 : 2'b10);
+          prob_tiles.we   <= lanes;
           prob_tiles.wbuf <= tile_op_buffer[0];
-          prob_tiles.whead <= op.head;
-          prob_tiles.wtoken <= op.token;
-          prob_tiles.wpair <= op.pair;
-          prob_tiles.wprob0 <= page.probs[op.head][op.token];
-          prob_tiles.wprob1 <= op.pair ? page.probs[op.head+1][op.token] : zero_prob();
+          for (int lane = 0; lane < 2; lane++) begin
+            int source;
+            source = (op.count == 2) ? lane : 0;
+            prob_tiles.whead[lane] <= op.head[source];
+            prob_tiles.wtoken[lane] <= op.token[source];
+            prob_tiles.wprob[lane] <= lanes[lane] ? page.probs[op.head[source]][op.token[source]]
+                : masked_prob();
+          end
           if (tile_ops.size() == 0) begin
             ready_buffers.push_back(tile_op_buffer);
             ready_pages.push_back(tile_op_page);
@@ -320,33 +444,83 @@ module tb_value;
         end
       end
     end else begin
-      prob_tiles.we <= 1'b0;
+      prob_tiles.we <= '0;
       prob_tiles.valid <= 1'b0;
     end
   end
 
-  // READ SIDE: STAGED V PAGES, ALLOWED TO RUN A JOB AHEAD
-  data_t stage_mem[StageBeats];
+  // READ SIDE: V RING AND STAGED PAGES, ALLOWED TO RUN A JOB AHEAD
+  // Sixteen macros of 64 rows. Chunk c of token t of slot s is in macro (t + c) mod 16
+  // at row s * chunks + c. Only the bursts that cover the page's rows are written, so
+  // the rest of the slot keeps what was there: power-up contents, an earlier page, or
+  // NaN and infinity left by an earlier job.
+  logic [StageWordWidth-1:0] ring[StageMacros][StageRows];
   int page_job;
   int page_sent;
   int page_slot;
 
+  initial begin
+    for (int macro = 0; macro < StageMacros; macro++) begin
+      for (int row = 0; row < StageRows; row++) begin
+        ring[macro][row] = {$urandom, $urandom};
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (value_stage.ren) value_stage.rdata <= stage_mem[value_stage.addr];
+    if (value_stage.ren) begin
+      for (int macro = 0; macro < StageMacros; macro++) begin
+        value_stage.rdata[StageWordWidth*macro+:StageWordWidth] <= ring[macro][value_stage.addr];
+      end
+    end
   end
 
   task automatic stage_page(job_c job, page_c page, int slot);
-    int beats;
-    beats = job.row_beats_of();
-    /* verilator unroll_disable */
+    int chunks;
+    int burst_tokens;
+    int first_token;
+    int last_token;
+    chunks = job.chunks();
+    burst_tokens = BurstBytesTotal / job.row_bytes();
+    first_token = int'(page.first) - int'(page.first) % burst_tokens;
+    last_token = int'(page.last) - int'(page.last) % burst_tokens + burst_tokens - 1;
+    if (page.poison_slot) begin
+      for (int macro = 0; macro < StageMacros; macro++) begin
+        for (int chunk = 0; chunk < chunks; chunk++) begin
+          ring[macro][slot*chunks+chunk] = poison_chunk(job.fmt);
+        end
+      end
+    end
+    for (int token = first_token; token <= last_token; token++) begin
+      for (int chunk = 0; chunk < chunks; chunk++) begin
+        logic [StageWordWidth-1:0] word;
+        for (int index = 0; index < ChunkBytes; index++) begin
+          word[8*index+:8] = page.bytes[token][ChunkBytes*chunk+index];
+        end
+        ring[(token+chunk)%StageMacros][slot*chunks+chunk] = word;
+      end
+    end
+  endtask
+
+  // The page's V model is the data that the design can see: tokens outside the
+  // staged bursts take the stale ring contents.
+  task automatic capture_stale(job_c job, page_c page, int slot);
+    int chunks;
+    int burst_tokens;
+    int first_token;
+    int last_token;
+    chunks = job.chunks();
+    burst_tokens = BurstBytesTotal / job.row_bytes();
+    first_token = int'(page.first) - int'(page.first) % burst_tokens;
+    last_token = int'(page.last) - int'(page.last) % burst_tokens + burst_tokens - 1;
     for (int token = 0; token < PageTokens; token++) begin
-      bit masked;
-      masked = (token < int'(page.first)) || (token > int'(page.last));
-      for (int beat = 0; beat < beats; beat++) begin
-        int address;
-        address = slot * PageTokens * beats + token * beats + beat;
-        if (!masked) stage_mem[address] <= page.rows[token][beat];
-        else if (page.poison_masked) stage_mem[address] <= page.nan_beat(job.fmt);
+      if (token >= first_token && token <= last_token) continue;
+      for (int chunk = 0; chunk < chunks; chunk++) begin
+        logic [StageWordWidth-1:0] word;
+        word = ring[(token+chunk)%StageMacros][slot*chunks+chunk];
+        for (int index = 0; index < ChunkBytes; index++) begin
+          page.bytes[token][ChunkBytes*chunk+index] = word[8*index+:8];
+        end
       end
     end
   endtask
@@ -378,6 +552,7 @@ module tb_value;
             page_c page;
             page = job.pages[page_sent];
             stage_page(job, page, page_slot);
+            capture_stale(job, page, page_slot);
             value_pages.valid <= 1'b1;
             value_pages.mark  <= MARK_DATA;
             value_pages.tag   <= job.tag;
@@ -537,39 +712,48 @@ module tb_value;
 
   task automatic report();
     int gaps;
+    int rotations_missed;
     longint unsigned span;
     gaps = 0;
     span = 0;
+    rotations_missed = 0;
     for (int index = 1; index < tile_taken_cycle.size(); index++) begin
       longint unsigned interval;
       interval = tile_taken_cycle[index] - tile_taken_cycle[index-1];
       if (index % RatePages == 0) continue;
       span += interval;
-      if (interval != longint'(RateRows)) gaps++;
+      if (interval != longint'(RateCycles)) gaps++;
     end
+    foreach (rotation_seen[index]) if (rotation_seen[index] == 0) rotations_missed++;
     $display("value unit: %0d jobs, %0d pages, %0d merge adds, %0d aborted jobs", jobs.size(),
              pages_checked, adds_done, abort_jobs);
-    $display("value unit: %0d accumulator rows compared, %0d hazard stall cycles", rows_checked,
-             hazard_cycles);
+    $display("value unit: %0d accumulator rows compared, %0d merge hazard stall cycles",
+             rows_checked, hazard_cycles);
     $display(
         "value unit: compared elements: %0d NaN, %0d infinite, %0d zero, %0d subnormal, %0d normal",
         class_count[0], class_count[1], class_count[2], class_count[3], class_count[4]);
+    $display("value unit: %0d partials with an underflowed attended token holding NaN or infinity",
+             rule_checks);
+    $display("value unit: %0d masked lanes holding NaN or infinity, %0d half-row update pairs",
+             masked_special_lanes, half_row_pairs);
     if (tile_taken_cycle.size() != 2 * RatePages) begin
       $error("rate jobs: %0d tiles taken, expected %0d", tile_taken_cycle.size(), 2 * RatePages);
       errors++;
     end else begin
-      $display(
-          "value unit: %0.3f update rows per cycle at G = 8, FP8, d = 128 (%0d rows in %0d cycles)",
-          real'(2 * (RatePages - 1) * RateRows) / real'(span), 2 * (RatePages - 1) * RateRows,
-          span);
+      $display("value unit: %0.3f cycles per page at G = 8, FP8, d = 128 (%0d pages in %0d cycles)",
+               real'(span) / real'(2 * (RatePages - 1)), 2 * (RatePages - 1), span);
     end
     if (gaps != 0) begin
-      $error("rate jobs: %0d page intervals other than %0d cycles", gaps, RateRows);
+      $error("rate jobs: %0d page intervals other than %0d cycles", gaps, RateCycles);
       errors++;
     end
-    if (rows_checked == 0 || adds_done == 0 || hazard_cycles == 0 || abort_jobs == 0) begin
-      $error("coverage hole: rows %0d, adds %0d, hazard cycles %0d, aborts %0d", rows_checked,
-             adds_done, hazard_cycles, abort_jobs);
+    if (rows_checked == 0 || adds_done == 0 || hazard_cycles == 0 || abort_jobs == 0
+        || rule_checks == 0 || masked_special_lanes == 0 || half_row_pairs == 0
+        || rotations_missed != 0) begin
+      $error(
+          "coverage hole: rows %0d, adds %0d, hazard cycles %0d, aborts %0d, rule checks %0d, masked specials %0d, half-row pairs %0d, rotations missed %0d",
+          rows_checked, adds_done, hazard_cycles, abort_jobs, rule_checks, masked_special_lanes,
+          half_row_pairs, rotations_missed);
       errors++;
     end
     if (errors != 0) $fatal(1, "value unit: FAIL with %0d errors", errors);

@@ -1,9 +1,11 @@
 package tb_value_pkg;
   import rpa_pkg::*;
 
-  localparam int unsigned MaxBeats = 8;
-  localparam int unsigned ProbBits = $bits(prob_t);
-  localparam int unsigned ProbVectorBits = PageTokens * ProbBits;
+  localparam int unsigned RowBytesMax = 256;
+  localparam int unsigned BurstBytesTotal = 256;
+  localparam int unsigned ChunkBytes = StageWordWidth / 8;
+  localparam int unsigned ModelProbBits = 31;  // zero, nexp and sig, as the model's DPI reads them
+  localparam int unsigned ModelProbVectorBits = PageTokens * ModelProbBits;
   localparam int unsigned ValueVectorBits = PageTokens * 16;
 
   import "DPI-C" function int unsigned rpa_dpi_scale_add(
@@ -13,7 +15,7 @@ package tb_value_pkg;
     input int unsigned kb
   );
   import "DPI-C" function int unsigned rpa_dpi_value_partial(
-    input bit [ProbVectorBits-1:0] probs,
+    input bit [ModelProbVectorBits-1:0] probs,
     input bit [ValueVectorBits-1:0] values,
     input int unsigned fmt
   );
@@ -29,10 +31,12 @@ package tb_value_pkg;
     return pick(100) < percent;
   endfunction
 
+  // PROBABILITIES
   // A live probability has its significand MSB set, as the softmax produces.
   function automatic prob_t live_prob();
     prob_t prob;
     int unsigned roll;
+    prob.attended = 1'b1;
     prob.zero = 1'b0;
     prob.sig = ProbSigWidth'((1 << (ProbSigWidth - 1)) + pick(1 << (ProbSigWidth - 1)));
     roll = pick(100);
@@ -42,14 +46,24 @@ package tb_value_pkg;
     return prob;
   endfunction
 
-  // Zero probabilities carry random fields, which the unit must ignore.
-  function automatic prob_t zero_prob();
+  // An attended probability that underflowed carries random fields besides the flags.
+  function automatic prob_t underflow_prob();
     prob_t prob;
     prob = prob_t'($urandom);
+    prob.attended = 1'b1;
     prob.zero = 1'b1;
     return prob;
   endfunction
 
+  // A token that is not attended carries random fields, zero bit included.
+  function automatic prob_t masked_prob();
+    prob_t prob;
+    prob = prob_t'($urandom);
+    prob.attended = 1'b0;
+    return prob;
+  endfunction
+
+  // ELEMENTS
   function automatic logic [15:0] random_bf16(input bit special);
     logic [15:0] element;
     int unsigned roll;
@@ -64,16 +78,38 @@ package tb_value_pkg;
     return element;
   endfunction
 
-  function automatic logic [15:0] random_fp8(input bit special);
+  function automatic logic [7:0] random_fp8(input bit special);
     logic [7:0] element;
     int unsigned roll;
     element = 8'($urandom);
     roll = pick(100);
-    if (special && roll < 50) return 16'({element[7], 7'h7F});
+    if (special && roll < 50) return {element[7], 7'h7F};
     if (roll < 12) element[6:3] = 4'h0;
     else if (roll < 16) element[6:0] = '0;
     else if (element[6:0] == 7'h7F) element[0] = 1'b0;
-    return 16'(element);
+    return element;
+  endfunction
+
+  function automatic bit element_nan(input fmt_e fmt, input logic [15:0] element);
+    if (fmt == FMT_BF16) return (element[14:7] == 8'hFF) && (element[6:0] != '0);
+    return element[6:0] == 7'h7F;
+  endfunction
+
+  function automatic bit element_inf(input fmt_e fmt, input logic [15:0] element);
+    return (fmt == FMT_BF16) && (element[14:7] == 8'hFF) && (element[6:0] == '0);
+  endfunction
+
+  // A chunk of stale data as an earlier job may leave it: NaN and infinities.
+  function automatic logic [StageWordWidth-1:0] poison_chunk(input fmt_e fmt);
+    logic [StageWordWidth-1:0] chunk;
+    for (int index = 0; index < StageWordWidth / 16; index++) begin
+      if (fmt == FMT_BF16) begin
+        chunk[16*index+:16] = chance(50) ? 16'hFFC1 : (chance(50) ? 16'h7F80 : 16'hFF80);
+      end else begin
+        chunk[16*index+:16] = 16'hFF7F;
+      end
+    end
+    return chunk;
   endfunction
 
   function automatic fp32_t random_fp32(input int unsigned special_percent);
@@ -100,6 +136,75 @@ package tb_value_pkg;
     return shift_t'(61 + pick(451));
   endfunction
 
+  // EXPECTED PARTIAL
+  // The reference model gives the aligned sum. It does not know the attended bit yet
+  // and treats every zero probability as a zero lane, so an attended token whose
+  // probability underflowed is passed as zero, which is right for a finite value. When
+  // such a token holds NaN or infinity, the partial is NaN or an infinity whatever the
+  // finite lanes hold (Raipur-ATTN numerics specification, Value accumulation), and it
+  // is formed here from that rule alone.
+  int rule_checks = 0;
+  int masked_special_lanes = 0;
+
+  function automatic fp32_t expected_partial(input fmt_e fmt, input prob_t probs[PageTokens],
+                                             input logic [15:0] values[PageTokens]);
+    bit [ModelProbVectorBits-1:0] model_probs;
+    bit [ValueVectorBits-1:0] model_values;
+    bit nan;
+    bit pos_inf;
+    bit neg_inf;
+    bit rule_only;
+    fp32_t model;
+    nan = 1'b0;
+    pos_inf = 1'b0;
+    neg_inf = 1'b0;
+    rule_only = 1'b0;
+    for (int token = 0; token < PageTokens; token++) begin
+      prob_t prob;
+      bit value_nan;
+      bit value_inf;
+      prob = probs[token];
+      value_nan = element_nan(fmt, values[token]);
+      value_inf = element_inf(fmt, values[token]);
+      if (!prob.attended || prob.zero) begin
+        model_probs[ModelProbBits*token+:ModelProbBits] = {1'b1, (ModelProbBits - 1)'(0)};
+      end else begin
+        model_probs[ModelProbBits*token+:ModelProbBits] = {1'b0, prob.nexp, prob.sig};
+      end
+      model_values[16*token+:16] = values[token];
+      if (!prob.attended) begin
+        if (value_nan || value_inf) masked_special_lanes++;
+        continue;
+      end
+      if (prob.zero && (value_nan || value_inf)) rule_only = 1'b1;
+      if (value_nan || (value_inf && !prob.zero && prob.sig == '0)) begin
+        nan = 1'b1;
+      end else if (value_inf) begin
+        if ((fmt == FMT_BF16) && values[token][15]) neg_inf = 1'b1;
+        else pos_inf = 1'b1;
+      end
+    end
+    model = rpa_dpi_value_partial(model_probs, model_values, int'(fmt));
+    if (!rule_only) return model;
+    rule_checks++;
+    if (nan || (pos_inf && neg_inf)) return Fp32QuietNan;
+    return pos_inf ? Fp32PosInf : Fp32NegInf;
+  endfunction
+
+  // The model's probability layout is fixed above. A known sum catches a change of it.
+  function automatic bit model_layout_ok();
+    prob_t probs[PageTokens];
+    logic [15:0] values[PageTokens];
+    for (int token = 0; token < PageTokens; token++) begin
+      probs[token] = '0;
+      probs[token].zero = 1'b1;
+      values[token] = 16'h0038;  // FP8 1.0
+    end
+    probs[0] = '{attended: 1'b1, zero: 1'b0, nexp: 8'd0, sig: 22'h20_0000};
+    probs[1] = '{attended: 1'b1, zero: 1'b0, nexp: 8'd1, sig: 22'h20_0000};
+    return expected_partial(FMT_FP8, probs, values) == 32'h3FC0_0000;
+  endfunction
+
   // ONE PAGE: TILE AND V ROWS
   class page_c;
     row_t first;
@@ -107,19 +212,12 @@ package tb_value_pkg;
     prob_t probs[NumHeads][PageTokens];
     shift_t shift[NumHeads];
     bit fresh[NumHeads];
-    data_t rows[PageTokens][MaxBeats];
-    bit poison_masked;  // masked rows are overwritten with NaN in staging
+    logic [7:0] bytes[PageTokens][RowBytesMax];
+    bit poison_slot;  // the slot holds NaN and infinity from an earlier job
 
     function automatic logic [15:0] element(input fmt_e fmt, input int token, input int index);
-      if (fmt == FMT_BF16) return rows[token][index/16][16*(index%16)+:16];
-      return 16'(rows[token][index/32][8*(index%32)+:8]);
-    endfunction
-
-    function automatic data_t nan_beat(input fmt_e fmt);
-      data_t beat;
-      for (int half = 0; half < DataWidth / 16; half++)
-      beat[16*half+:16] = (fmt == FMT_BF16) ? 16'hFFC1 : 16'h7F7F;
-      return beat;
+      if (fmt == FMT_BF16) return {bytes[token][2*index+1], bytes[token][2*index]};
+      return 16'(bytes[token][index]);
     endfunction
   endclass
 
@@ -146,12 +244,20 @@ package tb_value_pkg;
     mark_e tile_mark;
     mark_e page_mark;
 
-    function automatic int row_beats_of();
-      return int'(row_beats(fmt, dim128));
+    function automatic int dim();
+      return dim128 ? 128 : 64;
+    endfunction
+
+    function automatic int row_bytes();
+      return (fmt == FMT_BF16) ? 2 * dim() : dim();
+    endfunction
+
+    function automatic int chunks();
+      return row_bytes() / ChunkBytes;
     endfunction
 
     function automatic int rows_per_head();
-      return dim128 ? 16 : 8;
+      return dim() / AccPerRow;
     endfunction
 
     function automatic mark_e end_mark();
@@ -168,7 +274,10 @@ package tb_value_pkg;
       return value;
     endfunction
 
-    function automatic void make_pages(input int count, input bit full_rows);
+    // Pages with random rows, values and probabilities. special_percent is the chance
+    // that a page carries NaN and infinity in its values, attended or not.
+    function automatic void make_pages(input int count, input bit full_rows,
+                                       input int unsigned special_percent);
       bit started[NumHeads];
       for (int head = 0; head < NumHeads; head++) started[head] = 1'b0;
       for (int number = 0; number < count; number++) begin
@@ -182,23 +291,20 @@ package tb_value_pkg;
           page.first = row_t'(pick(PageTokens));
           page.last  = row_t'(int'(page.first) + pick(PageTokens - int'(page.first)));
         end
-        page.poison_masked = chance(50);
-        special = chance(20);
+        page.poison_slot = chance(40);
+        special = chance(special_percent);
         /* verilator unroll_disable */
         for (int token = 0; token < PageTokens; token++) begin
-          for (int beat = 0; beat < MaxBeats; beat++) begin
-            /* verilator unroll_disable */
-            for (int index = 0; index < DataWidth / 16; index++) begin
-              logic [15:0] value;
-              bit rare;
-              rare = special && chance(1);
-              if (fmt == FMT_BF16) begin
-                value = random_bf16(rare);
-              end else begin
-                value = {random_fp8(rare) [7:0], random_fp8(special && chance(1)) [7:0]};
-              end
-              page.rows[token][beat][16*index+:16] = value;
+          /* verilator unroll_disable */
+          for (int index = 0; index < RowBytesMax / 2; index++) begin
+            logic [15:0] value;
+            if (fmt == FMT_BF16) begin
+              value = random_bf16(special && chance(2));
+            end else begin
+              value = {random_fp8(special && chance(2)), random_fp8(special && chance(2))};
             end
+            page.bytes[token][2*index]   = value[7:0];
+            page.bytes[token][2*index+1] = value[15:8];
           end
         end
         /* verilator unroll_disable */
@@ -218,8 +324,10 @@ package tb_value_pkg;
           end
           for (int token = 0; token < PageTokens; token++) begin
             bit masked;
-            masked = (token < int'(page.first)) || (token > int'(page.last));
-            page.probs[head][token] = (empty || masked || chance(15)) ? zero_prob() : live_prob();
+            masked = (token < int'(page.first)) || (token > int'(page.last)) || chance(10);
+            if (empty || masked) page.probs[head][token] = masked_prob();
+            else if (chance(12)) page.probs[head][token] = underflow_prob();
+            else page.probs[head][token] = live_prob();
           end
         end
         pages.push_back(page);
@@ -272,23 +380,18 @@ package tb_value_pkg;
     endfunction
 
     function automatic void apply_page(job_c job, page_c page);
-      int dim;
-      dim = job.dim128 ? 128 : 64;
       /* verilator unroll_disable */
       for (int head = 0; head < job.heads; head++) begin
-        bit [ProbVectorBits-1:0] probs;
-        for (int token = 0; token < PageTokens; token++)
-        probs[ProbBits*token+:ProbBits] = page.probs[head][token];
-        for (int row_elem = 0; row_elem < dim / AccPerRow; row_elem++) begin
+        for (int row_elem = 0; row_elem < job.rows_per_head(); row_elem++) begin
           int row;
-          row = head * (dim / AccPerRow) + row_elem;
+          row = head * job.rows_per_head() + row_elem;
           for (int elem = 0; elem < AccPerRow; elem++) begin
-            bit [ValueVectorBits-1:0] values;
+            logic [15:0] values[PageTokens];
             fp32_t partial;
             for (int token = 0; token < PageTokens; token++) begin
-              values[16*token+:16] = page.element(job.fmt, token, AccPerRow * row_elem + elem);
+              values[token] = page.element(job.fmt, token, AccPerRow * row_elem + elem);
             end
-            partial = rpa_dpi_value_partial(probs, values, int'(job.fmt));
+            partial = expected_partial(job.fmt, page.probs[head], values);
             if (page.fresh[head]) begin
               acc[row][elem] = partial;
             end else begin

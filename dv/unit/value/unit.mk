@@ -9,8 +9,6 @@ VALUE_UNIT_SOURCES := \
   rtl/if/rpa_stage_if.sv \
   rtl/if/rpa_acc_if.sv \
   rtl/common/rpa_ram_1r1w.sv \
-  -F rtl/arith/arith.f \
-  rtl/score/rpa_elem_decode.sv \
   -F rtl/value/value.f \
   rtl/checkers/rpa_handshake_chk.sv \
   rtl/checkers/rpa_ram_1r1w_chk.sv \
