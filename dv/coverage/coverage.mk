@@ -64,8 +64,8 @@ $(COV_BUILD)/unit/$(1).done: $(COV_BUILD)/unit/$(1)/obj/$(2)
 	@touch $$@
 endef
 
-# The arithmetic, softmax, walker and write-back unit makefiles keep their
-# source lists inside the recipe, so these four lists are repeated here.
+# The arithmetic unit makefile keeps its source list inside the recipe, so
+# that list is repeated here.
 COV_ARITH_SOURCES := -CFLAGS -I$(CURDIR)/dv/model rtl/pkg/rpa_pkg.sv -F rtl/arith/arith.f \
   dv/unit/arith/tb_arith.sv $(ARITH_UNIT_CPP)
 COV_FRONTEND_SOURCES := -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw/include" $(FRONTEND_RTL) \
@@ -73,19 +73,10 @@ COV_FRONTEND_SOURCES := -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw/include" $(
 COV_READER_SOURCES := $(READER_UNIT_FILES)
 COV_SCORE_SOURCES := --timescale 1ns/1ps -CFLAGS -I$(CURDIR)/dv/model $(SCORE_UNIT_RTL) $(SCORE_UNIT_CHK) \
   dv/unit/score/tb_score.sv $(SCORE_UNIT_CPP)
-COV_SOFTMAX_SOURCES := -CFLAGS -I$(CURDIR)/dv/model rtl/pkg/rpa_pkg.sv rtl/if/rpa_cjob_if.sv \
-  rtl/if/rpa_score_if.sv rtl/if/rpa_ptile_if.sv rtl/if/rpa_head_if.sv rtl/common/rpa_ram_1r1w.sv \
-  rtl/checkers/rpa_handshake_chk.sv rtl/checkers/rpa_ram_1r1w_chk.sv -F rtl/arith/arith.f \
-  -F rtl/softmax/softmax.f -F rtl/softmax/softmax_chk.f dv/unit/softmax/tb_softmax.sv $(SOFTMAX_UNIT_CPP)
+COV_SOFTMAX_SOURCES := $(SOFTMAX_UNIT_SOURCES)
 COV_VALUE_SOURCES := -CFLAGS -I$(CURDIR)/dv/model $(VALUE_UNIT_SOURCES)
-COV_WALKER_SOURCES := rtl/pkg/rpa_pkg.sv rtl/if/rpa_job_if.sv rtl/if/rpa_rdcmd_if.sv rtl/if/rpa_beat_if.sv \
-  rtl/common/rpa_ram_1r1w.sv -F rtl/walker/walker.f rtl/checkers/rpa_handshake_chk.sv \
-  rtl/checkers/rpa_ram_1r1w_chk.sv -F rtl/walker/walker_chk.f $(WALKER_DIR)/tb_walker.sv
-COV_WRITEBACK_SOURCES := -CFLAGS -I$(CURDIR)/dv/model rtl/pkg/rpa_pkg.sv rtl/if/rpa_cjob_if.sv \
-  rtl/if/rpa_beat_if.sv rtl/if/rpa_head_if.sv rtl/if/rpa_acc_if.sv rtl/common/rpa_fifo.sv \
-  rtl/common/rpa_ram_1r1w.sv -F rtl/arith/arith.f -F rtl/writeback/writeback.f \
-  rtl/checkers/rpa_handshake_chk.sv rtl/checkers/rpa_fifo_chk.sv rtl/checkers/rpa_ram_1r1w_chk.sv \
-  -F rtl/writeback/writeback_chk.f dv/unit/writeback/tb_writeback.sv $(WRITEBACK_UNIT_CPP)
+COV_WALKER_SOURCES := $(WALKER_UNIT_FILES)
+COV_WRITEBACK_SOURCES := $(WRITEBACK_UNIT_SOURCES)
 
 $(eval $(call COV_UNIT_RULE,arith,tb_arith,$(COV_ARITH_SOURCES),$(ARITH_UNIT_SEEDS),))
 $(eval $(call COV_UNIT_RULE,frontend,tb_frontend,$(COV_FRONTEND_SOURCES),$(FRONTEND_SEEDS),))

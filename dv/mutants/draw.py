@@ -463,8 +463,38 @@ def draw(pool, per_class, seed):
 
 
 # PRUNE
-# A row whose line text still stands once in its file follows it to its new
-# line number. A row whose text is gone from the file leaves the table.
+# A row whose line text still stands once in its file, white space aside,
+# follows it to its new line number and spacing. A row whose text is gone from
+# the file leaves the table.
+def folded(line):
+    return " ".join(line.split())
+
+
+def respaced(old, new, current):
+    old_folded, new_folded = folded(old), folded(new)
+    head = 0
+    while head < min(len(old_folded), len(new_folded)) and old_folded[head] == new_folded[head]:
+        head += 1
+    tail = 0
+    while (tail < min(len(old_folded), len(new_folded)) - head
+           and old_folded[-1 - tail] == new_folded[-1 - tail]):
+        tail += 1
+    # Map positions of the folded text onto the spaced line.
+    places = []
+    k = 0
+    while k < len(current):
+        places.append(k)
+        if current[k].isspace():
+            while k < len(current) and current[k].isspace():
+                k += 1
+        else:
+            k += 1
+    places.append(len(current))
+    start = places[head]
+    end = places[len(old_folded) - tail]
+    return current[:start] + new_folded[head:len(new_folded) - tail] + current[end:]
+
+
 def prune(table_path):
     lines = table_path.read_text().splitlines()
     header = [line for line in lines if line.startswith("#")]
@@ -475,11 +505,12 @@ def prune(table_path):
     for row in rows:
         path = ROOT / row["file"]
         text = path.read_text().splitlines() if path.exists() else []
-        places = [n + 1 for n, line in enumerate(text) if line.strip() == row["old"]]
-        if int(row["line"]) in places:
-            kept.append(row)
-        elif len(places) == 1:
-            kept.append(dict(row, line=str(places[0])))
+        places = [n + 1 for n, line in enumerate(text) if folded(line) == folded(row["old"])]
+        if len(places) == 1 or int(row["line"]) in places:
+            number = int(row["line"]) if int(row["line"]) in places else places[0]
+            current = text[number - 1].strip()
+            kept.append(dict(row, line=str(number), old=current,
+                             new=respaced(row["old"], row["new"], current)))
         else:
             gone.append(row["id"])
     if gone:
