@@ -179,8 +179,9 @@ def main():
             print(f"KNOWN ISSUE {row['id']} survives: {open_survivors[row['id']]}")
         elif result in ("survived", "timeout") and not waived:
             failed.append(row["id"])
-        if result == "no build":
-            print(f"{row['id']} does not build and must leave the table")
+        if result in ("no build", "line gone"):
+            print(f"{row['id']}: {result}, the row must leave the table")
+            failed.append(row["id"])
     counts = {result: outcomes.count(result) for result in sorted(set(outcomes))}
     print("mutants: " + ", ".join(f"{count} {result}" for result, count in counts.items()))
     if failed:
