@@ -202,6 +202,14 @@ class rpa_test_corners extends rpa_tb_test;
     one(job);
   endtask
 
+  // Merge of testbench records at the largest geometry, one record of each kind.
+  task automatic merge_all_heads();
+    int unsigned stride;
+    longint records = builder.alloc_records(3, 128, 8, stride);
+    for (int i = 0; i < 3; i++) builder.synth_record(records + longint'(i) * stride, 128, 8, i);
+    one(builder.merge("merge_d128_g8", 0, 128, 8, records, 3, stride));
+  endtask
+
   task run();
     watchdog_cycles = 1_500_000;
     power_on();
@@ -219,6 +227,9 @@ class rpa_test_corners extends rpa_tb_test;
     partial_heads(OpPartial);
     partial_heads(OpNorm);
     one(builder.attention("partial_normal", 0, OpPartial, Bf16, 128, 8, 0, 45));
+    one(builder.attention("partial_one_head", 0, OpPartial, Fp8, 128, 1, 0, 40));
+    one(builder.attention("partial_one_head_d64", 0, OpPartial, Fp8, 64, 1, 3, 29));
+    merge_all_heads();
     finish_checks(count);
   endtask
 endclass
