@@ -148,3 +148,135 @@ last column names the test or run that covers each case.
      - Every FP32 and BF16 result keeps gradual underflow.
      - ``top-corners`` (one BF16 token with V = 2^-126), arithmetic unit
        tests
+
+Area revision
+-------------
+
+The first full synthesis came to about twice the area budget, so the score
+unit, the value accumulator, the staging rings and write-back were replanned
+around a stationary query, register-file macros for every array and lanes
+sized for FP8 operands. The revised plan was reviewed in the same way before
+its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - The value lanes see only the probability. A masked token's stale V
+       (NaN left by an earlier job, or power-up contents of a partly filled
+       slot) must contribute zero, while an attended token whose
+       probability underflowed to zero must still pass a NaN in its V. One
+       zero probability cannot give both.
+     - high
+     - Every P tile entry carries an attended bit. A clear bit gives exactly
+       zero and stays out of the exponent maximum and the flags. An attended
+       token with a zero probability passes NaN, and an infinite V gives an
+       infinity of its sign, as in an exact attention.
+     - ``top-stale_staging`` (NaN rows after a NaN job in all four page
+       geometries, first job after reset over tokens [0, 17)),
+       ``top-underflow``, value accumulator unit test
+   * - R2
+     - The exponent sum and a 7-level maximum over 128 sums take about two
+       stages at 450 MHz, so at most two lane register stages before the
+       tree cannot hold.
+     - medium
+     - Lanes carry their narrowest form (the key or value operand) through
+       the stages of the maximum search and multiply in the stage before
+       alignment.
+     - ``make synth-unit`` of the score unit and the value accumulator
+   * - R3
+     - Start and drain were budgeted with the old write-back. At FP8,
+       d = 128, G = 8 they come to about 1,000 cycles, and a stream of short
+       jobs pays the drain on every job.
+     - medium
+     - Budget restated (steady state about 93% for the 90% figure), and the
+       short-job claim limited to compute faster than the port.
+     - ``top-perf_mult`` measured over the whole job with the write-back
+       tail, ``top-perf_port`` stream of 64-token jobs (reported)
+   * - R4
+     - At FP8 with d = 64 the score unit emits heads h and h + 1 of one
+       token together. A score buffer or P tile laid out one head per row
+       takes both writes in one macro, and the softmax falls to one
+       probability a cycle.
+     - medium
+     - The score page buffer holds heads 2p and 2p + 1 of one token in one
+       word, and the P tile layout puts heads h and h + 1 of one token in
+       different macros.
+     - softmax unit test at two scores a cycle, ``top-perf_mult`` at FP8,
+       d = 64, G = 8 (reported)
+   * - R5
+     - A descriptor error that completes at once would complete long before
+       a job queued ahead of it.
+     - low
+     - A descriptor error completes in queue order when it reaches the
+       compute side.
+     - ``top-queue_order`` (descriptor errors behind a 4,096-token job)
+
+Code review
+-----------
+
+A reading of the RTL, the tests and the known issues after the first landing
+found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - The multiplier figure was the engine's own counter, so a counter
+       that counts the wrong events would still meet the target.
+     - medium
+     - The testbench counts cycles from doorbell to interrupt itself,
+       derives the row products from the job geometry, and requires
+       ``CNT_SCORE`` to match exactly.
+     - ``top-perf_mult``, ``top-perf_port``
+   * - C2
+     - The walker waited one block-table round trip at every job start, so
+       short jobs left the port idle.
+     - medium
+     - Block-table reads run one job ahead, and the score unit's query
+       store holds the next job's query.
+     - walker unit test, ``top-perf_port`` stream of 64-token jobs
+   * - C3
+     - Two mutants survived with no proof and both waivers were taken.
+     - low
+     - The rebuild removed both lines. Their rows left the table and a new
+       draw took their place.
+     - ``make mutants``
+   * - C4
+     - The reorder buffer proof was the only one, while the staging rings
+       change their ownership rules in the rebuild.
+     - medium
+     - A proof of the staging ring at full size that no live slot is
+       written, that every page is freed exactly once and that the ring is
+       empty before a page of another size is written (k-induction,
+       unbounded), and that every write lands where the layout puts it
+       (unbounded). Each property is also concurrent SVA in the ring's
+       bound checker.
+     - ``make formal`` (``stage_ownership``, ``stage_placement_linear``,
+       ``stage_placement_skewed``)
+   * - C5
+     - The score link was checked from both ends by two checkers with the
+       same port list.
+     - low
+     - One link checker, ``rpa_score_link_chk``, bound once at the
+       softmax. It cannot be bound to the interface itself, because the
+       interface carries no clock and slang refuses a module instance
+       inside an interface.
+     - every unit and top-level test that runs the softmax
+   * - C6
+     - The queue order of a descriptor error had no top-level test.
+     - low
+     - See R5.
+     - ``top-queue_order``

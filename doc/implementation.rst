@@ -4,16 +4,21 @@ Raipur-ATTN implementation
 We synthesize the full-size ``rpa_top`` for ASAP7 at 450 MHz with the stock
 OpenROAD flow scripts. The flow reads ``rtl/rpa.f`` with ``RPA_MACROS``
 defined, so every RAM behind ``rpa_ram_1r1w`` becomes a tile of
-``fakeregfile_128x64`` macros. Synthesis sees the macros as black boxes
-through their Liberty and LEF views, and the simulation model in
-``rtl/macros`` is not read.
+``fakeregfile_64x64`` or ``fakeregfile_128x64`` macros. Synthesis sees the
+macros as black boxes through their Liberty and LEF views, and the
+simulation models in ``rtl/macros`` are not read.
 
 ``make synth`` runs synthesis, loads the netlist into OpenROAD and writes a
-summary of area per unit and setup timing at the slow corner
-(``synth_summary.txt`` and ``synth_paths.rpt`` in the reports folder under
-``build/synth``). ``make pnr`` carries the same run on through floorplan,
-placement, clock tree and routing. Both targets need ``FLOW_HOME`` to point
-at the flow scripts, and neither writes outside ``build/synth``.
+summary of area per unit, the inferred arrays and setup timing at the slow
+corner (``synth_summary.txt`` and ``synth_paths.rpt`` in the reports folder
+under ``build/synth``). The summary ends with the two checks, area under
+50,000 um2 and at least 222 ps of setup slack before placement, and the
+report step fails when a section is missing. ``make synth-unit UNIT=<unit>``
+does the same for one unit in its flat-port wrapper under ``syn/units``,
+against the unit's allocation. ``make pnr`` carries the full run on through
+floorplan, placement, clock tree and routing. The targets need
+``FLOW_HOME`` to point at the flow scripts, and none writes outside
+``build``.
 
 Flow settings
 -------------
@@ -24,10 +29,10 @@ platform default.
 - ``SYNTH_HDL_FRONTEND = slang`` reads the packages and interfaces as they
   are.
 - ``SYNTH_ARGS = -noabc`` drops the generic ABC pass inside Yosys
-  ``synth``. The flow maps the logic afterwards with its own timing-driven
-  ABC pass either way. We measured both settings on the full design (see
-  Results) and keep ``-noabc`` because it gives less area, more slack and
-  a shorter run.
+  ``synth``. The flow maps the logic afterwards with its own ABC pass either
+  way, and the first version measured less area and more slack with it.
+- ``ABC_AREA = 1`` selects the flow's area script for that pass (see
+  Settings measured below).
 - ``ADDER_MAP_FILE`` is empty, so adders keep the flow's Kogge-Stone carry
   tree instead of becoming chains of full-adder cells.
 - ``CORNER = WC`` maps and times at the slow corner (SS, 0.63 V, 100 C).
@@ -35,12 +40,14 @@ platform default.
   layout. Both corner library lists include the macro Liberty.
 - ``SYNTH_KEEP_MODULES`` keeps the seven units as modules so that the area
   report splits by unit. Everything inside a unit is flattened.
-- ``SYNTH_MEMORY_MAX_BITS = 16384`` lets the score unit query register file
-  map to flip-flops (see Memories).
 - ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*`` are needed
   because the macros are abstracts with no layout.
 - ``CORE_UTILIZATION = 40`` and ``PLACE_DENSITY = 0.60`` are starting values
   for layout. They have not been tried yet.
+
+No array outside the RAM wrapper is inferred as a memory, so the flow's
+default limit of 4,096 bits stands. The report lists every inferred array
+over that size, and the list is empty.
 
 Constraints
 -----------
@@ -74,14 +81,12 @@ timing exceptions.
 The delays apply to every port except ``clk``, and ``rst_n`` is included.
 The reset net fans out to every control flop and gets its buffer tree only
 in placement, so before placement we judge timing on data paths. The report
-lists paths that start at ``rst_n`` apart from the others. After placement
-the reset is timed like any other input.
+lists paths that start at ``rst_n`` apart from the others.
 
 Memories
 --------
 
-Every RAM goes through ``rpa_ram_1r1w``, which tiles it with 48
-``fakeregfile_128x64`` macros in all.
+Every RAM goes through ``rpa_ram_1r1w``. The design has 79 macros.
 
 .. list-table::
    :header-rows: 1
@@ -91,38 +96,36 @@ Every RAM goes through ``rpa_ram_1r1w``, which tiles it with 48
      - macros
    * - ``rpa_cmd_frontend``
      - read-side and compute-side descriptor stores
-     - 6 + 2
+     - 8 x 128x64
    * - ``rpa_page_walker``
-     - table entry buffer
-     - 4
+     - table entry buffer (four blocks)
+     - 4 x 128x64
    * - ``rpa_kv_reader``
      - ROB data, K staging ring, V staging ring
-     - 8 + 8 + 8
+     - 8 x 128x64, 16 x 64x64, 16 x 64x64
+   * - ``rpa_score_unit``
+     - query store (two jobs), output queue
+     - 8 x 64x64, 2 x 64x64
    * - ``rpa_softmax``
      - score page buffer
-     - 1
+     - 1 x 128x64
    * - ``rpa_value_acc``
-     - accumulator rows
-     - 4
+     - P tile (two pages), accumulator rows
+     - 8 x 64x64, 4 x 128x64
    * - ``rpa_merge_wb``
-     - partial record store
-     - 7
-
-The flow refuses any inferred memory over 4,096 bits. One array outside the
-wrapper exceeds it: ``beats`` in ``rpa_score_query_rf`` (64 x 256 bits). It is
-meant to be flip-flops because a whole head row is read every cycle, but its
-indexed write makes Yosys infer a memory with eight asynchronous read ports.
-We raise ``SYNTH_MEMORY_MAX_BITS`` to its size, and the report lists every
-inferred array over 4,096 bits so that no other one slips through. The
-largest of the others is the 2 x 2,048-bit row buffer in ``rpa_score_fetch``,
-exactly at the limit.
+     - record and beat store
+     - 4 x 64x64
 
 Results
 -------
 
-These figures were measured by ``make synth``. Several units have changed
-since, so a new run will differ somewhat. Yosys took 50 minutes, and the
-design has 772,963 standard cells and 48 macros. Areas are from the slow-corner Liberty, in um2, macros excluded.
+``make synth`` with the settings above gave the figures below. Yosys took
+29 minutes, and the design has 464,824 standard cells, of which 31,104 are
+flip-flops (all ``DFFHQx4``, 11,300 um2), and 79 macros. Areas are from the
+slow-corner Liberty, in um2, macros excluded. The run was made on the
+rebuilt RTL before two late changes: the per-job drop bits of the reorder
+buffer (16 flip-flops) and a last revision of the score unit's sequencer.
+The unit runs of ``make synth-unit`` are listed beside it.
 
 .. list-table::
    :header-rows: 1
@@ -132,74 +135,82 @@ design has 772,963 standard cells and 48 macros. Areas are from the slow-corner 
      - area
      - of which flip-flops
      - allocation
+     - alone (``make synth-unit``)
+     - first version
    * - ``rpa_cmd_frontend``
-     - 5,413
+     - 6,319
+     - 842
+     - 347
+     - 1,000
+     - 815, +919 ps
      - 737
-     - 304
-     - 2,500
    * - ``rpa_page_walker``
-     - 11,418
-     - 1,620
-     - 655
+     - 13,330
+     - 1,734
+     - 589
      - 2,000
+     - 1,574, +484 ps
+     - 1,620
    * - ``rpa_kv_reader``
-     - 30,103
+     - 30,943
+     - 4,167
+     - 1,992
+     - 4,500
+     - 4,131, +843 ps
      - 4,117
-     - 1,993
-     - 3,500
    * - ``rpa_score_unit``
-     - 253,975
+     - 171,658
+     - 18,800
+     - 3,294
+     - 13,500
+     - 17,409, -110 ps (on a slightly earlier revision)
      - 33,820
-     - 11,867
-     - 17,000
    * - ``rpa_softmax``
-     - 37,664
+     - 28,381
+     - 3,584
+     - 917
+     - 5,500
+     - 3,672, +393 ps
      - 5,058
-     - 1,760
-     - 3,500
    * - ``rpa_value_acc``
-     - 320,176
+     - 182,942
+     - 20,338
+     - 3,666
+     - 15,500
+     - 22,759, +277 ps
      - 43,313
-     - 13,499
-     - 15,000
    * - ``rpa_merge_wb``
-     - 114,213
+     - 31,250
+     - 3,389
+     - 532
+     - 4,500
+     - 3,396, +247 ps
      - 14,911
-     - 3,926
-     - 3,500
    * - total
-     - 772,963
-     - 103,577
-     - 34,004
+     - 464,824
+     - 52,854
+     - 11,337
      - 50,000
+     -
+     - 103,577
 
-The design is about twice the 50,000 um2 budget. The score unit, the value
-accumulator and write-back account for 92,000 um2 of it. Flip-flops alone
-take 34,000 um2 (93,290 of them, all ``DFFHQx4``). The largest groups are
-the value lanes and their alignment sums (20,448), the query register file
-(16,384), the score array pipeline (10,428), the value strip and P tile
-buffers (8,211 and 6,400), the write-back stream (6,216) and the score row
-buffers (4,151).
+The design is 2,854 um2 (6%) over the budget. The score unit and the value
+accumulator are over their allocations by 5,300 and 4,800 um2, and the other
+five units are within theirs. Setup at the slow corner, before placement,
+passes with a worst slack of +313 ps on data paths and +725 ps from
+``rst_n``, so every path keeps the 222 ps margin. These figures have no wire
+parasitics and an ideal clock.
 
-Two cell choices make the design larger than the cell areas used for the
-allocation suggest:
+The same RTL before the rebuild, synthesized with the earlier settings,
+came to 112,278 um2 with +84 ps (the first version with its 22-bit
+probabilities).
 
-- Yosys maps every flop to ``DFFHQx4`` (0.36 um2) rather than ``DFFHQNx1``
-  (0.29 um2), because it prefers a cell without an inverted output. Forcing
-  ``DFFHQNx1`` on ``rpa_score_norm`` alone gave 1.5% more area, since most
-  flops then need an inverter, so we leave the mapping as it is.
-- The platform excludes every ``xp`` size (for example ``NAND2xp5`` and
-  ``XOR2xp5``) to ease pin access, so the next size up is used.
+Settings measured
+-----------------
 
-Setup at the slow corner, before placement, passes with a worst slack of
-+342 ps on data paths and +674 ps from ``rst_n``. No endpoint fails. These
-figures have no wire parasitics and an ideal clock, so the margin (15% of
-the period) is what placement and the clock tree may use up.
-
-We ran the same RTL with two other settings to choose the flow options.
-Without ``-noabc`` the design is larger and slower. A flat run, with no unit
-kept as a module, shows that keeping the units costs 2% of area. It also
-fails on the compute job path described below.
+Each area lever of the flow was measured once on the full design, each run
+changing one setting against the run with the flow defaults (Kogge-Stone
+adders, the speed script and the default flip-flop choice).
 
 .. list-table::
    :header-rows: 1
@@ -207,23 +218,30 @@ fails on the compute job path described below.
    * - run
      - area
      - worst slack
-     - failing endpoints
      - Yosys run time
-   * - units kept, ``-noabc`` (``make synth``)
-     - 103,577
-     - +342 ps
-     - 0
-     - 50 min
-   * - units kept, empty ``SYNTH_ARGS``
-     - 111,298
-     - +36 ps
-     - 0
-     - 63 min
-   * - flat, ``-noabc``
-     - 101,497
-     - -88 ps
-     - 40
-     - 66 min
+   * - flow defaults
+     - 53,076
+     - +264 ps
+     - about 55 min
+   * - ``ABC_AREA = 1`` (kept)
+     - 52,854
+     - +313 ps
+     - 29 min
+   * - ``SYNTH_OPERATIONS_ARGS = -booth``, no Kogge-Stone map
+     - 53,922
+     - +184 ps (misses 222)
+     - 58 min
+   * - ``DFFHQx4`` excluded, so flops map to ``DFFHQNx1``
+     - 51,439
+     - +88 ps (misses 222)
+     - 58 min
+
+The four runs were made at the same time on one machine, so the run times
+compare only roughly. The area script is the only setting that saves area
+and keeps the 222 ps margin, so it is kept. The ``DFFHQNx1`` choice saves
+1,637 um2 against the defaults but loses 176 ps, because most flops then
+need an inverter on their output. Its combination with the area script has
+not been measured.
 
 Worst paths
 -----------
@@ -237,64 +255,49 @@ The ten worst paths with distinct start and end registers, from the
    * - slack
      - depth
      - from, to
-     - logic
-   * - +342
-     - 26
-     - compute descriptor store (``rpa_cmd_frontend.sv``) to the V staging
-       ring read address (``rpa_kv_reader_stage.sv``)
-     - job format decode, a chain of 22 buffers for its fanout, and the
-       strip address in ``rpa_value_strip.sv``
-   * - +446
-     - 35
-     - accumulator read data (``rpa_value_update.sv``) to the write-back
-       multiplier (``rpa_wb_stream.sv``)
-     - FP32 unpack and half products, stage 1 of ``rpa_fp32_mul.sv``
-   * - +452
+   * - +313
+     - 44
+     - score unit job format register to a group maximum of the exponent
+       search (``rpa_score_maxexp.sv``)
+   * - +319
+     - 49
+     - score unit issue information to a lane tree row
+       (``rpa_score_lanes.sv``)
+   * - +368
+     - 53
+     - value operand register to a key reference of the exponent search
+       (``rpa_value_front.sv``)
+   * - +396
+     - 43
+     - value accumulator format register to a BF16 pair sum
+       (``rpa_value_align.sv``)
+   * - +398
+     - 42
+     - score constant injection to the scale multiplier carry row
+       (``rpa_fp32_mul.sv``)
+   * - +401
+     - 50
+     - value partial leading-zero count to its normalized partial
+       (``rpa_value_round.sv``)
+   * - +493
+     - 10
+     - softmax pair register to the running page maximum
+       (``rpa_softmax_intake.sv``)
+   * - +530
+     - 42
+     - accumulator update operand to its sum (``rpa_value_add.sv``)
+   * - +593
+     - 45
+     - score constant to the second scale multiplier (``rpa_fp32_mul.sv``)
+   * - +611
      - 36
-     - write-back multiplier product to result
-     - round and specials, stage 3 of ``rpa_fp32_mul.sv``
-   * - +462
-     - 38
-     - merge term adder operands to sum (``rpa_wb_merge.sv``)
-     - order, align and add, stage 2 of ``rpa_fp32_scale_add.sv``
-   * - +465
-     - 35
-     - accumulator update operands to sum (``rpa_value_update.sv``)
-     - order, align and add, stage 2 of ``rpa_fp32_scale_add.sv``
-   * - +478
-     - 37
-     - weight product to result (``rpa_wb_weight.sv``)
-     - round and specials, stage 3 of ``rpa_fp32_mul.sv``
-   * - +487
-     - 35
-     - value lane magnitude to output sum
-     - last stage of ``rpa_align_sum.sv``
-   * - +491
-     - 34
-     - group maxima to alignment shifts
-     - stage 3 of ``rpa_score_maxexp.sv``
-   * - +495
-     - 37
-     - weight operand to a lane partial product (``rpa_wb_round.sv``)
-     - significand product of stage 2, with the weight register shared by
-       all lanes after Yosys merged the copies
-   * - +505
-     - 34
-     - tile head select (``rpa_value_acc.sv``) to lane exponents
-     - P tile head select and the exponent add in ``rpa_value_lanes.sv``
+     - value partial leading-zero count to the other partial of the pair
+       (``rpa_value_round.sv``)
 
-The compute job fields leave the descriptor store macro in
-``rpa_cmd_frontend.sv`` without a register and fan out to the score, value
-and reader staging address logic. ABC buffers that net as a chain of 22
-buffers in the kept run and of 31 in the flat run, where the path fails by
-up to 88 ps at 40 read address pins of the K and V staging rings. Placement
-will replace the chain with a tree, but the net still starts at a macro
-output (218 ps clock to output) and crosses the die to both staging rings in
-one cycle. A register after the macro, or a registered copy of the job
-fields in each unit, removes the risk.
-
-Apart from this path, the worst stage keeps +446 ps in the kept run and
-+292 ps in the flat run, so no unit has logic too deep for 450 MHz.
+The compute job fields now leave the front end's descriptor store through a
+register, so the path from the store macro to both staging rings that
+failed in a flat run of the first version is gone by construction. A flat
+synthesis to show it has not been run on the rebuilt design.
 
 Layout
 ------

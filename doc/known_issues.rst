@@ -11,35 +11,33 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - Standard-cell area is 103,577 um2 against 50,000
-     - Measured by ``make synth`` on an earlier revision of the RTL. The
-       score unit (33,820), the value accumulator (43,313) and write-back
-       (14,911) are far over their allocations. No area lever has been
-       applied yet: alignment window width, 128-lane pipeline registers,
-       probability width, strip and row buffers, and the write-back lanes.
-   * - Timing after the probability widening is not re-measured
-     - The +342 ps of ``make synth`` predates the 22-bit probabilities.
-       Standalone flow runs of single stages since then put the value lane
-       multiply stage (tile and strip select, then the probability times
-       value multiply) near -500 ps and the rounding stage of the 16-lane
-       aligned sum near -90 ps. Those runs time the stage from its module
-       ports, so they may be pessimistic, but both stages need an extra
-       register or a split before layout.
-   * - Descriptor store output crosses the die unregistered
-     - The compute-job fields leave the front end's descriptor macro
-       without a register and reach the K and V staging read addresses in
-       one cycle. It passes with the units kept as modules (+342 ps) but
-       fails by up to 88 ps at 40 endpoints in a flattened synthesis. The
-       fields need a register after the macro.
-   * - Query register file is inferred as a memory
-     - ``beats`` in ``rpa_score_query_rf`` (64 x 256 bits) is meant to be
-       flip-flops but Yosys infers a memory, so ``syn/config.mk`` raises
-       ``SYNTH_MEMORY_MAX_BITS`` to 16,384. The array should be written as
-       packed registers and the setting removed.
+   * - Standard-cell area is 52,854 um2 against 50,000
+     - Measured by ``make synth`` on the rebuilt design with the flow's
+       area script, the best of the settings measured that keeps 222 ps of
+       slack. The score unit and the value accumulator are over their
+       allocations (next two items), and the other five units meet theirs.
+       Flip-flops mapped to ``DFFHQNx1`` save a further 1,637 um2 but lose
+       the slack margin, and their combination with the area script has
+       not been measured.
+   * - Score unit over its allocation
+     - 18,800 um2 in ``make synth`` against 13,500, after four unit runs
+       between 15,495 and 19,153 um2. The two 2,048-bit query row
+       registers, three narrow lane stages through the exponent search,
+       128 alignment shifters and the carry-save trees of two halves do not
+       fit the allocation at 450 MHz. The unit runs alone (with 30% of the
+       period taken by input delays at its ports) also miss the 222 ps
+       margin by up to 110 ps, while the full design meets it.
+   * - Value accumulator over its allocation
+     - ``make synth-unit UNIT=rpa_value_acc`` gives 22,759 um2 against
+       15,500 after three attempts (22,278, 21,884 and 22,759 um2; the last
+       one meets the slack). Each of the 128 lanes forms a 22 x 4-bit
+       product and shifts it over a 34-bit window before a carry-save tree,
+       about 140 um2 a lane. Narrower lane products would change the
+       numerics and the accuracy figures, so they were not taken.
    * - Layout and gate-level checks not run
      - ``make pnr`` (routing, DRC, setup and hold at both corners) has not
        been run, and the synthesized netlist has not been simulated from X
-       in Icarus. The setup slack of +342 ps is from synthesis without wire
+       in Icarus. The setup slack figures are from synthesis without wire
        parasitics.
    * - Accuracy bound has no guarantee for arbitrary cancellation
      - The error of an output element is the per-token error of its
@@ -48,23 +46,27 @@ needs every feature and no known data corruption or hang.
        BF16 ulp, whatever the probability width. The random suites of
        ``make test`` pass the bound, but a vector set rich in such elements
        would not.
-   * - Short jobs leave the read port idle between jobs
-     - The walker takes one job at a time and waits one block-table round
-       trip before the first page of each job. A stream of one-page jobs
-       therefore runs well below the port target. The targets, measured on
-       4,096-token jobs, are met.
-   * - Reciprocals are computed one head at a time
-     - The normalized output waits about 30 cycles per head for its
-       reciprocal, about 250 cycles at G = 8 at the end of every job.
-   * - Reorder-buffer proof covers the buffer only
-     - The SymbiYosys proof covers the reorder buffer at 4 slots, 2 IDs and
-       2-beat bursts, with reset only at the start. The issue stage and the
-       staging rings are checked by simulation and their bound assertions.
-   * - Mutants M06 and M23 survive without a proof
-     - Both are equivalent by reasoning (the reasons are in
-       ``dv/mutants/open.tsv``), but no eqy proof closed them and the two
-       allowed waivers are taken by M10 and M26. ``make mutants`` reports
-       them as known issues and does not fail on them.
+   * - Proofs cover the reorder buffer and the staging ring only
+     - ``make formal`` proves the reorder buffer (4 slots, 2 IDs, 2-beat
+       bursts) and the staging ring at full size (slot ownership, placement
+       of every write). The issue stage, and the rule that a consumer issues
+       its last read of a slot by the cycle after the page item handshake,
+       are checked by simulation and bound assertions only.
+   * - RAM models hold their read data
+     - Both macro models and the behavioural array keep the read data while
+       the read enable is low. Every unit re-reads instead of relying on
+       this, but a unit that did rely on it would not be caught in
+       simulation.
+   * - Mutant M35 survives without a proof
+     - The reset value of a score pipeline bit (``info_4_second``) is
+       equivalent by reasoning (the reason is in ``dv/mutants/open.tsv``),
+       but neither a test that kills it nor an eqy proof exists. Both
+       waivers are taken (M26, M37). ``make mutants`` reports it as a known
+       issue and does not fail on it.
+   * - Three carry-save tree modules
+     - ``rpa_csa_tree`` (arithmetic), ``rpa_score_csa`` and
+       ``rpa_value_csa`` build the same kind of tree with different
+       parameters. One shared module should serve all three.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.

@@ -113,28 +113,49 @@ Descriptor checks run at the doorbell. The front end keeps two dispatch
 pointers into the queue. The read pointer offers jobs to the walker in queue
 order, skipping descriptor-error jobs, and holds a merge job until every
 earlier job is done. The compute pointer presents the oldest job that is not
-done on the compute job link: a descriptor-error job is marked done at once,
-and any other job is held active until write-back pulses ``done``. The link
-then drops ``active`` for at least one cycle.
+done on the compute job link. Its fields are read from the descriptor store
+into a register and ``active`` rises in the next cycle, so the compute units
+see flip-flop outputs that hold while the job is active and no macro output
+reaches the staging read addresses in one cycle. A descriptor-error job is
+marked done as soon as the pointer reaches it, and any other job is held
+active until write-back pulses ``done``. The link then drops ``active`` for
+at least one cycle.
 
 Page walker
 -----------
 
-The walker takes one read job at a time and turns it into read commands in
-the order that the reader issues them:
+The walker walks one job at a time and turns it into read commands in the
+order that the reader issues them:
 
-- attention: the table blocks ahead of use, then one ``RD_QUERY`` of
-  ``2 G d / 32`` beats, then one ``RD_PAGE`` per attended page with its K and
-  V page addresses and its first and last attended row, then ``RD_END``;
+- attention: one ``RD_QUERY`` of ``2 G d / 32`` beats, one ``RD_PAGE`` per
+  attended page with its K and V page addresses and its first and last
+  attended row, then ``RD_END``;
 - merge: one ``RD_PARTIAL`` of 2 beats per record (header), then one
   ``RD_PARTIAL`` of ``4 G d / 32`` beats per record (body), then ``RD_END``.
 
-A table block is requested with ``RD_TABLE`` only when the walker's entry
-buffer has room for all 8 beats, so table data never blocks the head of the
-reorder buffer. The first ``RD_TABLE`` of a job goes before its
-``RD_QUERY``. When the reader reports a failure of the walker's current job,
-the walker stops and sends ``RD_END`` at once. Table beats of other jobs,
-and markers, are discarded.
+Block-table reads run ahead of the walk, by one job at most. A fetcher
+requests the table blocks of the walking job and, once its last block is
+requested, those of the job on offer from the front end. The walker reads
+the offered fields before it takes the job, because an offer holds them
+until it is taken. The next job's ``RD_TABLE`` commands can therefore come
+before the current job's ``RD_END``, while every other command of a job
+follows the ``RD_END`` of the job before it. The first ``RD_TABLE`` of a job
+always comes before its ``RD_QUERY``. The next job is taken once its
+predecessor's ``RD_END`` is issued, and its ``RD_QUERY`` and pages follow
+without a table round trip.
+
+The entry buffer holds four table blocks, at most two of them for one job.
+A block is requested only when a slot is free and its job holds fewer than
+two, so table beats are always accepted and never hold the head of the
+reorder buffer. A block is freed when its last entry is used, when its job's
+``RD_END`` is issued, or when the reader reports a failure of its job. Beats
+are matched to blocks by job tag and block order, and beats that match no
+block belong to a failed or ended job and are dropped.
+
+When the reader reports a failure of the walking job, the walker stops that
+job's table reads and sends ``RD_END`` at once. A failure of the next job
+stops its table reads, and that job sends only ``RD_END`` when it is taken.
+Neither failure disturbs the other job.
 
 KV read engine
 --------------
@@ -157,8 +178,18 @@ size (2, 4 or 8 slots). A page's rows sit at their row offsets inside the
 slot, and rows that were not read keep stale data. The page item becomes
 valid when all K beats of the page are in the ring, and its handshake frees
 the slot. V likewise. A page of another size waits at the head of the
-reorder buffer until its ring is empty. The staging address of row r, beat b
-of slot s is ``s * 16 * rb + r * rb + b``, with rb the row beats (2, 4 or 8).
+reorder buffer until its ring is empty.
+
+Each ring is sixteen 64 x 64 register-file macros, and a read returns one
+row of all sixteen. Slot s takes rows s * 64 / S to (s + 1) * 64 / S - 1 of
+a ring of S slots. K is stored as in memory: page byte o is in row o / 128
+of the slot, macro (o / 8) mod 16. In V, chunk c (bytes 8c to 8c + 7) of
+token t is in macro (t + c) mod 16 at row c of the slot, so one read returns
+chunk c of all 16 tokens. A beat is written in the cycle after its release,
+and rows outside the staged bursts keep stale data. The page item becomes
+valid one cycle after the last beat is written, and its handshake frees the
+slot, so a consumer must issue its last read of the slot by the cycle after
+the handshake.
 
 Errors. A beat with SLVERR or DECERR marks its slot failed and its job
 failed, and the reader reports the job to the walker. The issue stage drops
@@ -176,10 +207,22 @@ produces the scores of every head, one head a cycle at d = 128 and two heads
 of one token at d = 64, with minus infinity for rows outside
 ``[first, last]``. It retires a K page item after its last staging read.
 
-The softmax buffers a page of scores, forms the page maximum and the new
-running maximum per head, writes the page's probabilities into a free P tile
-buffer of the value accumulator, updates the running sum, and hands the tile
-over with its per-head shift and fresh bits.
+The softmax works by head pair. Its score page buffer is one 128 x 64
+macro, double-buffered by page, whose word holds heads 2p and 2p + 1 of one
+token. A pair transfer at FP8 with d = 64 writes the whole word and a single
+score writes its half under the write mask, so the macro takes one write a
+cycle at every rate. The intake keeps the largest finite score of the two
+heads and hands the pair to a reader through one register. The reader
+updates m, the empty bit and the poison bit at the start of the pair, then
+reads the 16 tokens in 16 cycles and feeds both exponential pipelines.
+Tokens outside ``row_first`` to ``row_last`` and scores of minus infinity,
+NaN or plus infinity give a zero probability with the attended bit clear.
+Every P tile entry of the page's heads is written, two a cycle (heads 2p and
+2p + 1 of one token). The page sum is formed exactly but serially: the
+exponent of the page's largest probability is known at the start of the
+pair, and each probability is aligned to it and added as it leaves its
+pipeline, then rounded once. The tile is handed over 30 cycles after the
+page's last score.
 
 The value accumulator pairs each P tile with the next V page item, reads the
 V strips, and updates the accumulator rows. Row ``h * d / 8 + e`` holds
@@ -188,8 +231,17 @@ its last strip read and the tile after its last use. At the job's markers it
 waits until every update has been written and raises the end event.
 
 Write-back waits for the head state, the accumulator end event and the
-partial stream marker of the job. For a merge it first reads the record
-headers, then sends each contributing body row through the merge add path.
-It then reads the accumulator rows in output order and writes the output.
-After the last write response, or at once after an ABORT, it pulses
-``done`` with the error code and the NaN flag.
+partial stream marker of the job. The head state stays on its link until
+the job reports. For a merge it first folds the record headers one head a
+cycle, then sends each contributing body row straight to the accumulator
+add path, one head of one record fetched ahead of its body rows. It then
+reads the accumulator rows in output order and runs four lanes, each an
+exact 24 x 24 product from radix-4 partial products of a shared operand,
+one carry-propagate add and one rounding to FP32 or BF16. Output beats are
+assembled in a ring of 16 beats in a macro beat store through the write
+mask, and the W channel reads each beat again while ``wready`` is low, so
+no flip-flop beat buffer remains. The reciprocal of l is a restoring
+division, two quotient bits a cycle, that starts as soon as l is known, so
+the tail after the last accumulator update is about 270 cycles at G = 8,
+d = 128. After the last write response, or at once after an ABORT, it
+pulses ``done`` with the error code and the NaN flag.

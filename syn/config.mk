@@ -27,6 +27,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+export ABC_AREA           = 1
 export ADDER_MAP_FILE     =
 
 # The seven units stay as separate modules so that the area report can be

@@ -76,10 +76,11 @@ make -j4 lint elab test formal coverage mutants
 
 `lint` runs Verilator `-Wall` and slang on every shipped build, `elab` reads
 the design into Yosys and checks for latches, loops and driver faults, `test`
-runs the unit and top-level tests, `formal` the reorder-buffer proof,
-`coverage` the coverage build and cover points, and `mutants` the table of
-deliberate test bugs. `make synth` (about an hour) synthesizes and times the
-full design. Verilator 5.052, slang, Yosys
+runs the unit and top-level tests, `formal` the reorder-buffer and
+staging-ring proofs, `coverage` the coverage build and cover points, and
+`mutants` the table of deliberate test bugs. `make synth` (about half an
+hour) synthesizes and times the full design, and `make synth-unit
+UNIT=rpa_score_unit` one unit alone (minutes). Verilator 5.052, slang, Yosys
 0.69 with `read_slang`, SymbiYosys, Python 3 with NumPy and ml-dtypes 0.6.0
 are needed; `.ci/run` installs the Python package.
 
@@ -87,20 +88,25 @@ are needed; `.ci/run` installs the Python package.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.3% / 98.2% / 98.1% / 98.0% | `make top-perf_port` |
-| score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 97.0% | `make top-perf_mult` |
-| score multipliers busy, FP8, d = 64, G = 8 (reported only) | none | 87.7% | `make top-perf_mult` |
-| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked random, split-and-merge and online-order jobs | `make top-random top-split_merge top-online` |
-| output elements beyond 4 BF16 ulp | none | none | `make top-random top-split_merge top-online` |
-| standard-cell area, macros excluded | under 50,000 um2 | 103,577 um2 (missed, see known issues) | `make synth` |
-| worst setup slack at the slow corner, before placement | 0 ps or more | +342 ps | `make synth` |
+| read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.5% / 98.3% / 98.2% / 98.0% | `make top-perf_port` |
+| read port busy, stream of 64 back-to-back 64-token jobs, FP8, d = 128, G = 4 | none | 98.0% | `make top-perf_port` |
+| score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.4% | `make top-perf_mult` |
+| score multipliers busy, FP8, d = 64, G = 8 | none | 88.3% (first version 87.7%) | `make top-perf_mult` |
+| score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.8% and 92.9% | `make top-perf_mult` |
+| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
+| output elements beyond 4 BF16 ulp | none | none | same |
+| standard-cell area, macros excluded | under 50,000 um2 | 52,854 um2 (missed, see known issues) | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | +313 ps | `make synth` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.9% and 99.9% after 10 listed exclusions, 89 of 89 cover points hit | `make coverage` |
-| mutants killed | every one, at most 2 waived | 26 of 30 killed, 2 waived, 2 open (known issue) | `make mutants` |
+| staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
+| line and branch coverage of the shipped RTL | at least 90% | COVERAGE_LINE | `make coverage` |
+| mutants killed | every one, at most 2 waived | 27 of 30 killed, 2 waived (M26, M37), 1 open (M35, known issue) | `make mutants` |
 
-Both busy figures are measured from dispatch to completion with a 200-cycle
-memory and randomly scattered pages. The synthesis figures come from a run
-on an earlier revision of the RTL (see `doc/implementation.rst`).
+Both busy figures are measured by the testbench from the doorbell to the
+interrupt with a 200-cycle memory and randomly scattered pages, and
+`CNT_SCORE` must equal the row products derived from the job geometry. The
+area per unit, the settings measured and the worst paths are in
+`doc/implementation.rst`.
 
 ## Known issues
 
