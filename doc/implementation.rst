@@ -123,8 +123,10 @@ Results
 29 minutes, and the design has 464,824 standard cells, of which 31,104 are
 flip-flops (all ``DFFHQx4``, 11,300 um2), and 79 macros. Areas are from the
 slow-corner Liberty, in um2, macros excluded. The run was made on the
-rebuilt RTL before two late changes: the per-job drop bits of the reorder
-buffer (16 flip-flops) and a last revision of the score unit's sequencer.
+rebuilt RTL before three late changes: the per-job drop bits of the reorder
+buffer (16 flip-flops), a last timing revision of the score unit (registered
+job tag and mode flags), and one shared carry-save tree module in place of
+the value accumulator's own copy.
 The unit runs of ``make synth-unit`` are listed beside it.
 
 .. list-table::
@@ -163,7 +165,7 @@ The unit runs of ``make synth-unit`` are listed beside it.
      - 18,800
      - 3,294
      - 13,500
-     - 17,409, -110 ps (on a slightly earlier revision)
+     - 16,972, -19 ps
      - 33,820
    * - ``rpa_softmax``
      - 28,381

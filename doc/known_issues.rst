@@ -20,13 +20,14 @@ needs every feature and no known data corruption or hang.
        the slack margin, and their combination with the area script has
        not been measured.
    * - Score unit over its allocation
-     - 18,800 um2 in ``make synth`` against 13,500, after four unit runs
-       between 15,495 and 19,153 um2. The two 2,048-bit query row
-       registers, three narrow lane stages through the exponent search,
-       128 alignment shifters and the carry-save trees of two halves do not
-       fit the allocation at 450 MHz. The unit runs alone (with 30% of the
-       period taken by input delays at its ports) also miss the 222 ps
-       margin by up to 110 ps, while the full design meets it.
+     - 18,800 um2 in ``make synth`` against 13,500. Six unit runs of
+       ``make synth-unit UNIT=rpa_score_unit`` went from 19,153 to 16,972
+       um2. The lanes alone take about 8,100 um2, the two 2,048-bit query
+       row registers and their selects about 2,800, and the exponent search
+       about 2,100. The unit run alone (with 30% of the period taken by
+       input delays at its ports) also misses the 222 ps margin, by 241 ps
+       at its best (-19 ps), on the exponent maximum and the first tree
+       stage, while the full design meets the margin at +313 ps.
    * - Value accumulator over its allocation
      - ``make synth-unit UNIT=rpa_value_acc`` gives 22,759 um2 against
        15,500 after three attempts (22,278, 21,884 and 22,759 um2; the last
@@ -63,10 +64,10 @@ needs every feature and no known data corruption or hang.
        but neither a test that kills it nor an eqy proof exists. Both
        waivers are taken (M26, M37). ``make mutants`` reports it as a known
        issue and does not fail on it.
-   * - Three carry-save tree modules
-     - ``rpa_csa_tree`` (arithmetic), ``rpa_score_csa`` and
-       ``rpa_value_csa`` build the same kind of tree with different
-       parameters. One shared module should serve all three.
+   * - Two carry-save tree modules
+     - ``rpa_csa_tree`` (arithmetic, also used by the value accumulator) and
+       ``rpa_score_csa`` build the same kind of tree, the second with a
+       choice of output rows. One module should serve both.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.

@@ -201,11 +201,23 @@ ABORT therefore leaves only after the last beat of the job has arrived.
 Compute side
 ------------
 
-The score unit loads the query from its query stream (``2 G d / 32`` beats),
-then takes K pages. For each page it reads the 16 token rows in order and
-produces the scores of every head, one head a cycle at d = 128 and two heads
-of one token at d = 64, with minus infinity for rows outside
-``[first, last]``. It retires a K page item after its last staging read.
+The score unit keeps the current and the next job's query in a query store
+of two job slots, found by tag, so the next job's query can arrive while
+the current job computes. A slot is freed when its job's score marker is
+sent. For each K page it runs one pass per head (a head pair at FP8 with
+d = 64) over the page's attended rows, one staging read a row (two at BF16
+with d = 128), so scores leave in page, head, token order. The head's query
+row sits in a 2,048-bit register while the rows stream past, and the next
+head's row is loaded into a second register in four reads (two at BF16 with
+d = 64) and copied over when the head's first row reaches the multiply
+stage, so a head change is free from 5 attended rows at FP8 and from 3 at
+BF16. The exponent maximum is searched from exponent sums over two stages
+while only the key row travels with them, and the lanes multiply, align
+and start the carry-save tree in the third. The two reads of a BF16 row at
+d = 128 share one maximum. The K page item is taken from registered copies
+one cycle after it appears, which costs one cycle a page (129 cycles a page
+at FP8, d = 128, G = 8). The unit retires the K page item with the read of
+the last row of the last pass.
 
 The softmax works by head pair. Its score page buffer is one 128 x 64
 macro, double-buffered by page, whose word holds heads 2p and 2p + 1 of one

@@ -6,8 +6,8 @@ module rpa_score_issue
     input logic        rst_n,
     input logic        job_live,
     input tag_t        job_tag,
-    input fmt_e        fmt,
-    input logic        dim128,
+    input logic        split,          // FP8 with d = 64: two heads a pass
+    input logic        long_row,       // BF16 with d = 128: two reads a row
     input logic  [3:0] heads,
     input head_t       last_pass,
     input logic        job_clear,
@@ -38,16 +38,6 @@ module rpa_score_issue
     output logic  transfer_pair,
     output logic  transfer_last
 );
-
-  // Own copies of the mode flags keep the staging address off the buffer tree
-  // that spreads the job format over the array.
-  logic split;
-  logic long_row;
-
-  always_ff @(posedge clk) begin
-    split    <= (fmt == FMT_FP8) && !dim128;
-    long_row <= (fmt == FMT_BF16) && dim128;
-  end
 
   // PAGE AT THE STREAM HEAD
   // The item at the head is taken up one cycle after it appears, from

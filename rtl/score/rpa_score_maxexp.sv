@@ -22,7 +22,7 @@ module rpa_score_maxexp
 
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfBits = RowBits / 2;
-  localparam int unsigned GroupLanes = 4;
+  localparam int unsigned GroupLanes = 2;
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
   localparam int unsigned HalfLevels = $clog2(HalfGroups);
@@ -138,19 +138,15 @@ module rpa_score_maxexp
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // STAGE 1: MAXIMUM OF EACH 4-LANE GROUP
+  // STAGE 1: MAXIMUM OF EACH LANE PAIR
+  // The key row arrives late in the cycle, so stage 1 takes one comparison and
+  // stage 2 the other six.
   sum_exp_t group_max_d[NumGroups];
   sum_exp_t group_max_q[NumGroups];
 
   always_comb begin
     for (int group = 0; group < int'(NumGroups); group++) begin
-      group_max_d[group] = exp_max(
-        exp_max(
-          lane_sum[GroupLanes*group], lane_sum[GroupLanes*group+1]
-        ),
-        exp_max(
-          lane_sum[GroupLanes*group+2], lane_sum[GroupLanes*group+3])
-      );
+      group_max_d[group] = exp_max(lane_sum[GroupLanes*group], lane_sum[GroupLanes*group+1]);
     end
   end
 

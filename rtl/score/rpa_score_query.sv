@@ -14,6 +14,7 @@ module rpa_score_query
     input  tag_t        job_tag,
     input  fmt_e        fmt,
     input  logic        dim128,
+    input  logic        short_load,       // BF16 with d = 64: two reads a query row
     input  logic  [3:0] heads,
     input  head_t       last_pass,
     input  logic        job_clear,        // per-job state back to idle
@@ -150,7 +151,6 @@ module rpa_score_query
   // counts as ready once its last read is issued, because a fresh row issued in
   // the next cycle reads it only after the last word has been written.
   logic bf16;
-  logic short_load;
   logic load_busy;
   logic load_start;
   logic [QuarterWidth-1:0] load_word;
@@ -162,7 +162,6 @@ module rpa_score_query
   logic [QuarterWidth-1:0] write_word;
 
   assign bf16 = (fmt == FMT_BF16);
-  assign short_load = bf16 && !dim128;
   assign load_start = job_live && query_complete && !next_ready && !load_busy && !load_block;
   assign store_re = job_live && (load_busy || load_start);
   assign read_word = load_busy ? load_word : '0;

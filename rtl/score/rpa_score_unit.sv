@@ -41,10 +41,15 @@ module rpa_score_unit
 
   // JOB FIELDS
   // The fields are registered, and a job starts one cycle after active rises.
+  tag_t job_tag;
   fmt_e fmt;
   logic dim128;
   logic [3:0] heads;
   fp32_t k_scale;
+  logic issue_split;  // own copies of the mode flags, away from the array's buffer tree
+  logic issue_long;
+  head_t issue_last_pass;
+  logic load_short;
   logic active_q;
   head_t last_pass;
   logic job_done;
@@ -53,10 +58,19 @@ module rpa_score_unit
   logic marker_sent;
 
   always_ff @(posedge clk) begin
-    fmt     <= compute_job.desc.fmt;
-    dim128  <= compute_job.desc.dim128;
-    heads   <= compute_job.desc.heads;
-    k_scale <= compute_job.desc.k_scale;
+    job_tag     <= compute_job.tag;
+    fmt         <= compute_job.desc.fmt;
+    dim128      <= compute_job.desc.dim128;
+    heads       <= compute_job.desc.heads;
+    k_scale     <= compute_job.desc.k_scale;
+    issue_split <= (compute_job.desc.fmt == FMT_FP8) && !compute_job.desc.dim128;
+    issue_long  <= (compute_job.desc.fmt == FMT_BF16) && compute_job.desc.dim128;
+    load_short  <= (compute_job.desc.fmt == FMT_BF16) && !compute_job.desc.dim128;
+    if ((compute_job.desc.fmt == FMT_FP8) && !compute_job.desc.dim128) begin
+      issue_last_pass <= head_t'((compute_job.desc.heads - 4'd1) >> 1);
+    end else begin
+      issue_last_pass <= head_t'(compute_job.desc.heads - 4'd1);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -103,9 +117,10 @@ module rpa_score_unit
       .rst_n          (rst_n),
       .query_in       (query_in),
       .job_live       (job_live),
-      .job_tag        (compute_job.tag),
+      .job_tag        (job_tag),
       .fmt            (fmt),
       .dim128         (dim128),
+      .short_load     (load_short),
       .heads          (heads),
       .last_pass      (last_pass),
       .job_clear      (job_clear),
@@ -166,11 +181,11 @@ module rpa_score_unit
       .clk               (clk),
       .rst_n             (rst_n),
       .job_live          (job_live),
-      .job_tag           (compute_job.tag),
-      .fmt               (fmt),
-      .dim128            (dim128),
+      .job_tag           (job_tag),
+      .split             (issue_split),
+      .long_row          (issue_long),
       .heads             (heads),
-      .last_pass         (last_pass),
+      .last_pass         (issue_last_pass),
       .job_clear         (job_clear),
       .compute_ready     (query_complete && (const_state == CONST_READY)),
       .discard           (query_abort),
@@ -308,7 +323,7 @@ module rpa_score_unit
   // SCORE STREAM
   always_comb begin
     scores.valid     = score_valid || marker_ready;
-    scores.tag       = compute_job.tag;
+    scores.tag       = job_tag;
     scores.head      = transfer_out.head;
     scores.token     = transfer_out.token;
     scores.row_first = transfer_out.row_first;

@@ -118,7 +118,7 @@ module rpa_value_align
 
     assign rows[PageTokens] = {1'b1, (SumWidth - 1)'(count)};
 
-    rpa_value_csa #(
+    rpa_csa_tree #(
         .Rows (Rows),
         .Width(SumWidth)
     ) u_csa (

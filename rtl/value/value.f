@@ -1,5 +1,4 @@
 rpa_value_ripple.sv
-rpa_value_csa.sv
 rpa_value_maxexp.sv
 rpa_value_pack.sv
 rpa_value_add.sv
