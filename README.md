@@ -99,7 +99,7 @@ are needed; `.ci/run` installs the Python package.
 | worst setup slack at the slow corner, before placement | at least 222 ps | +313 ps | `make synth` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
-| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.8% after 14 listed exclusions, 94 of 94 cover points hit | `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.8% after 13 listed exclusions, 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 27 of 30 killed, 2 waived (M26, M37), 1 open (M35, known issue) | `make mutants` |
 
 Both busy figures are measured by the testbench from the doorbell to the
