@@ -68,6 +68,11 @@ needs every feature and no known data corruption or hang.
      - ``rpa_csa_tree`` (arithmetic, also used by the value accumulator) and
        ``rpa_score_csa`` build the same kind of tree, the second with a
        choice of output rows. One module should serve both.
+   * - ``rpa_align_sum`` is no longer used by the engine
+     - The rebuilt value accumulator and softmax form their sums without
+       it, so only the arithmetic unit testbench still instantiates it. The
+       module, its test section and its coverage exclusions should go, and
+       ``rpa_csa_tree`` should serve any later tree.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.
