@@ -64,10 +64,6 @@ needs every feature and no known data corruption or hang.
        but neither a test that kills it nor an eqy proof exists. Both
        waivers are taken (M26, M37). ``make mutants`` reports it as a known
        issue and does not fail on it.
-   * - Two carry-save tree modules
-     - ``rpa_csa_tree`` (arithmetic, also used by the value accumulator) and
-       ``rpa_score_csa`` build the same kind of tree, the second with a
-       choice of output rows. One module should serve both.
    * - ``rpa_align_sum`` is no longer used by the engine
      - The rebuilt value accumulator and softmax form their sums without
        it, so only the arithmetic unit testbench still instantiates it. The

@@ -1,11 +1,11 @@
-// Carry-save reduction of equally wide rows to one sum row and one carry row.
+// Carry-save reduction of equally wide rows to at most OutRows rows with the same sum.
 module rpa_csa_tree #(
-    parameter int unsigned Rows  = 8,
-    parameter int unsigned Width = 32
+    parameter int unsigned Rows    = 8,
+    parameter int unsigned Width   = 32,
+    parameter int unsigned OutRows = 2
 ) (
-    input  logic [ Rows-1:0][Width-1:0] rows,
-    output logic [Width-1:0]            sum,
-    output logic [Width-1:0]            carry
+    input  logic [   Rows-1:0][Width-1:0] rows,
+    output logic [OutRows-1:0][Width-1:0] out_rows
 );
 
   // TREE SHAPE
@@ -23,7 +23,7 @@ module rpa_csa_tree #(
     int unsigned levels;
     remaining = count;
     levels = 0;
-    while (remaining > 2) begin
+    while (remaining > OutRows) begin
       remaining = 2 * (remaining / 3) + (remaining % 3);
       levels++;
     end
@@ -31,6 +31,7 @@ module rpa_csa_tree #(
   endfunction
 
   localparam int unsigned Levels = tree_depth(Rows);
+  localparam int unsigned FinalRows = rows_after(Rows, Levels);
 
   // LEVELS
   // The carry row is shifted left within the width, which keeps the sum exact modulo 2^Width.
@@ -62,12 +63,13 @@ module rpa_csa_tree #(
   end
 
   // OUTPUT ROWS
-  if (rows_after(Rows, Levels) > 1) begin : g_two
-    assign sum   = g_level[Levels].row[0];
-    assign carry = g_level[Levels].row[1];
-  end else begin : g_one
-    assign sum   = g_level[Levels].row[0];
-    assign carry = '0;
+  // Fewer rows than OutRows are padded with zero rows.
+  for (genvar out = 0; out < OutRows; out++) begin : g_out
+    if (out < FinalRows) begin : g_row
+      assign out_rows[out] = g_level[Levels].row[out];
+    end else begin : g_zero
+      assign out_rows[out] = '0;
+    end
   end
 
 endmodule

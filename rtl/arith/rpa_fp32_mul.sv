@@ -50,9 +50,8 @@ module rpa_fp32_mul
       .Rows (Fp32SigBits),
       .Width(ProductBits)
   ) u_tree (
-      .rows (partials),
-      .sum  (tree_sum),
-      .carry(tree_carry)
+      .rows(partials),
+      .out_rows({tree_carry, tree_sum})
   );
 
   assign exponent_d = op_a.exponent + op_b.exponent;

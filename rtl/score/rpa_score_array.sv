@@ -217,7 +217,7 @@ module rpa_score_array
 
     assign rows = {SumWidth'(negatives[half]) - HalfOffset, tree_rows[half]};
 
-    rpa_score_csa #(
+    rpa_csa_tree #(
         .Rows   (TreeRows + 1),
         .Width  (SumWidth),
         .OutRows(2)
@@ -231,7 +231,7 @@ module rpa_score_array
 
   assign join_rows = {accumulate ? sum_5[0] : '0, half_pair[1], half_pair[0]};
 
-  rpa_score_csa #(
+  rpa_csa_tree #(
       .Rows   (5),
       .Width  (SumWidth),
       .OutRows(2)

@@ -246,7 +246,7 @@ module rpa_score_lanes
     logic [HalfLanes-1:0] sign_half;
     logic [HalfLanes-1:0] inf_half;
 
-    rpa_score_csa #(
+    rpa_csa_tree #(
         .Rows   (HalfLanes),
         .Width  (SumWidth),
         .OutRows(TreeRows)
@@ -259,7 +259,7 @@ module rpa_score_lanes
       assign count_rows[lane] = CountWidth'(lane_sign[half*HalfLanes+lane]);
     end
 
-    rpa_score_csa #(
+    rpa_csa_tree #(
         .Rows   (HalfLanes),
         .Width  (CountWidth),
         .OutRows(2)

@@ -1,5 +1,4 @@
 rpa_elem_decode.sv
-rpa_score_csa.sv
 rpa_score_query.sv
 rpa_score_issue.sv
 rpa_score_maxexp.sv

@@ -122,9 +122,8 @@ module rpa_value_align
         .Rows (Rows),
         .Width(SumWidth)
     ) u_csa (
-        .rows (rows),
-        .sum  (sum_d),
-        .carry(carry_d)
+        .rows(rows),
+        .out_rows({carry_d, sum_d})
     );
 
     always_ff @(posedge clk) begin

@@ -105,9 +105,8 @@ module rpa_wb_lanes
         .Rows (Digits),
         .Width(ProductBits)
     ) u_tree (
-        .rows (partials),
-        .sum  (tree_sum),
-        .carry(tree_carry)
+        .rows(partials),
+        .out_rows({tree_carry, tree_sum})
     );
 
     assign aligned_d = align_product(tree_sum + tree_carry, a_q.exponent + b_q.exponent);
