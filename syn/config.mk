@@ -30,6 +30,10 @@ export SYNTH_ARGS         = -noabc
 export ABC_AREA           = 1
 export ADDER_MAP_FILE     =
 
+# The platform list plus DFFHQx4, so that flip-flops map to DFFHQNx1. The
+# platform sets the list after this file is read, hence the override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4*
+
 # The seven units stay as separate modules so that the area report can be
 # split by unit. Their names are the ones the slang front end gives them.
 export SYNTH_KEEP_MODULES = \
