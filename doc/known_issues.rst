@@ -64,11 +64,6 @@ needs every feature and no known data corruption or hang.
        but neither a test that kills it nor an eqy proof exists. Both
        waivers are taken (M26, M37). ``make mutants`` reports it as a known
        issue and does not fail on it.
-   * - ``rpa_align_sum`` is no longer used by the engine
-     - The rebuilt value accumulator and softmax form their sums without
-       it, so only the arithmetic unit testbench still instantiates it. The
-       module, its test section and its coverage exclusions should go, and
-       ``rpa_csa_tree`` should serve any later tree.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.

@@ -41,7 +41,6 @@ package rpa_pkg;
   localparam int unsigned AccReadLatency = 2;
 
   // ARITHMETIC PIPELINE LATENCIES
-  localparam int unsigned AlignSumLatency = 6;
   localparam int unsigned Fp32MulLatency = 3;
   localparam int unsigned ScaleAddLatency = 3;
 

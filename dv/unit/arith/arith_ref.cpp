@@ -89,53 +89,6 @@ extern "C" uint32_t arith_ref_round(svBit sign, uint64_t magnitude, int exponent
   return to_bits(static_cast<float>(sign ? -value : value));
 }
 
-// Aligned sum of 16 lanes by the numerics specification, rounded by the host.
-extern "C" uint32_t arith_ref_align_sum16(const svBitVecVal *sign, const svBitVecVal *sig,
-                                          const svBitVecVal *exp, const svBitVecVal *nan,
-                                          const svBitVecVal *inf, uint32_t frac) {
-  constexpr int kLanes = 16;
-  bool any_nan = false;
-  bool pos_inf = false;
-  bool neg_inf = false;
-  bool any_finite = false;
-  int max_exp = 0;
-  uint32_t lane_sig[kLanes];
-  int lane_exp[kLanes];
-  bool lane_sign[kLanes];
-  bool lane_present[kLanes];
-  for (int lane = 0; lane < kLanes; ++lane) {
-    svBitVecVal word = 0;
-    svGetPartselBit(&word, sig, 32 * lane, 32);
-    lane_sig[lane] = word;
-    svGetPartselBit(&word, exp, 12 * lane, 12);
-    lane_exp[lane] = static_cast<int>(word << 20) >> 20;
-    lane_sign[lane] = svGetBitselBit(sign, lane);
-    const bool lane_nan = svGetBitselBit(nan, lane);
-    const bool lane_inf = svGetBitselBit(inf, lane);
-    any_nan |= lane_nan;
-    pos_inf |= lane_inf && !lane_sign[lane];
-    neg_inf |= lane_inf && lane_sign[lane];
-    lane_present[lane] = !lane_nan && !lane_inf && lane_sig[lane] != 0;
-    if (lane_present[lane] && (!any_finite || lane_exp[lane] > max_exp)) max_exp = lane_exp[lane];
-    any_finite |= lane_present[lane];
-  }
-  if (any_nan || (pos_inf && neg_inf)) return kQuietNan;
-  if (pos_inf) return 0x7f800000u;
-  if (neg_inf) return 0xff800000u;
-
-  int64_t total = 0;
-  for (int lane = 0; lane < kLanes; ++lane) {
-    if (!lane_present[lane]) continue;
-    const int distance = max_exp - lane_exp[lane];
-    const uint64_t widened = static_cast<uint64_t>(lane_sig[lane]) << frac;
-    const int64_t aligned = distance >= 64 ? 0 : static_cast<int64_t>(widened >> distance);
-    total += lane_sign[lane] ? -aligned : aligned;
-  }
-  const bool negative = total < 0;
-  return arith_ref_round(negative, static_cast<uint64_t>(negative ? -total : total),
-                         max_exp - static_cast<int>(frac));
-}
-
 extern "C" svBit arith_ref_mul_is_tie(uint32_t a, uint32_t b) {
   const double product = static_cast<double>(to_float(a)) * to_float(b);
   return std::isfinite(product) && is_float_tie(product);

@@ -12,14 +12,6 @@ module tb_arith;
     input int unsigned b,
     input int unsigned kb
   );
-  import "DPI-C" function int unsigned rpa_dpi_align_sum16(
-    input bit [15:0] sign,
-    input bit [511:0] sig,
-    input bit [191:0] exp,
-    input bit [15:0] nan,
-    input bit [15:0] infinity,
-    input int unsigned frac
-  );
 
   // HOST FLOATING-POINT CROSS-CHECK
   import "DPI-C" function int unsigned arith_ref_fp32_mul(
@@ -37,14 +29,6 @@ module tb_arith;
     input longint unsigned magnitude,
     input int exponent
   );
-  import "DPI-C" function int unsigned arith_ref_align_sum16(
-    input bit [15:0] sign,
-    input bit [511:0] sig,
-    input bit [191:0] exp,
-    input bit [15:0] nan,
-    input bit [15:0] infinity,
-    input int unsigned frac
-  );
   import "DPI-C" function bit arith_ref_mul_is_tie(
     input int unsigned a,
     input int unsigned b
@@ -59,10 +43,6 @@ module tb_arith;
   localparam int unsigned MulVectors = 150000;
   localparam int unsigned ScaleAddVectors = 150000;
   localparam int unsigned RoundVectors = 150000;
-  localparam int unsigned SumVectors = 60000;
-  localparam int unsigned SumConfigs = 3;
-  localparam int unsigned SumLanes = 16;
-  localparam int unsigned SumExpWidth = 12;
   localparam int unsigned CycleLimit = 400000;
   localparam int unsigned ReportLimit = 10;
   localparam int MinCoverage = 20;
@@ -375,159 +355,6 @@ module tb_arith;
     end
   end
 
-  // ALIGNED SUMS
-  localparam int unsigned SumSigWidths[SumConfigs] = '{30, 22, 16};
-  localparam int unsigned SumFracs[SumConfigs] = '{4, 4, 8};
-
-  int unsigned sum_checked[SumConfigs];
-  int sum_specials[SumConfigs];
-  int sum_cancels[SumConfigs];
-  int sum_subnormals[SumConfigs];
-
-  for (genvar config_index = 0; config_index < SumConfigs; config_index++) begin : g_sum
-    localparam int unsigned SigWidth = SumSigWidths[config_index];
-    localparam int unsigned Frac = SumFracs[config_index];
-
-    logic in_valid;
-    logic [SumLanes-1:0] lane_sign;
-    logic [SumLanes-1:0][SigWidth-1:0] lane_sig;
-    logic [SumLanes-1:0][SumExpWidth-1:0] lane_exp;
-    logic [SumLanes-1:0] lane_nan;
-    logic [SumLanes-1:0] lane_inf;
-    logic out_valid;
-    fp32_t out_sum;
-    pending_t pending[$];
-    int unsigned sent;
-
-    rpa_align_sum #(
-        .Lanes   (SumLanes),
-        .SigWidth(SigWidth),
-        .ExpWidth(SumExpWidth),
-        .Frac    (Frac)
-    ) u_sum (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (in_valid),
-        .lane_sign(lane_sign),
-        .lane_sig (lane_sig),
-        .lane_exp (lane_exp),
-        .lane_nan (lane_nan),
-        .lane_inf (lane_inf),
-        .out_valid(out_valid),
-        .out_sum  (out_sum)
-    );
-
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        in_valid <= 1'b0;
-      end else begin
-        if (out_valid) begin
-          if (pending.size() == 0) begin
-            report($sformatf("align_sum%0d", config_index), "unexpected output", out_sum, 0, 0);
-          end else begin
-            pending_t head;
-            head = pending.pop_front();
-            if (head.due != cycle) begin
-              report($sformatf("align_sum%0d", config_index), {head.stimulus, " latency"}, out_sum,
-                     0, 0);
-            end
-            if (out_sum != head.expected || out_sum != head.host) begin
-              report($sformatf("align_sum%0d", config_index), head.stimulus, out_sum, head.expected,
-                     head.host);
-            end
-            sum_checked[config_index]++;
-          end
-        end else if (pending.size() != 0 && pending[0].due <= cycle) begin
-          report($sformatf("align_sum%0d", config_index), {pending[0].stimulus, " missing"}, 0, 0,
-                 0);
-          void'(pending.pop_front());
-        end
-
-        in_valid <= 1'b0;
-        if (sent < SumVectors && $urandom_range(7) != 0) begin
-          bit [15:0] signs;
-          bit [511:0] sigs;
-          bit [191:0] exps;
-          bit [15:0] nans;
-          bit [15:0] infs;
-          int base;
-          int spread;
-          int unsigned pick;
-          bit all_positive;
-          bit cancel;
-          pending_t entry;
-
-          pick = $urandom_range(9);
-          if (pick < 4) base = $urandom_range(80) - 40;
-          else if (pick < 6) base = $urandom_range(4095) - 2048;
-          else if (pick < 8) base = 2047 - $urandom_range(40);
-          else base = -2048 + $urandom_range(40);
-          pick = $urandom_range(9);
-          if (pick < 3) spread = $urandom_range(4);
-          else if (pick < 7) spread = $urandom_range(SigWidth + Frac + 4);
-          else spread = $urandom_range(4095);
-          all_positive = ($urandom_range(3) == 0);
-          cancel = ($urandom_range(7) == 0);
-
-          signs = '0;
-          sigs = '0;
-          exps = '0;
-          nans = '0;
-          infs = '0;
-          for (int lane = 0; lane < SumLanes; lane++) begin
-            logic [SigWidth-1:0] sig;
-            int exponent;
-            sig  = SigWidth'({$urandom, $urandom});
-            pick = $urandom_range(9);
-            if (pick == 0) sig = '0;
-            else if (pick == 1) sig = sig & ~({SigWidth{1'b1}} >> $urandom_range(SigWidth - 1));
-            else if (pick == 2) sig = '1;
-            exponent = base + $urandom_range(spread);
-            if (exponent > 2047) exponent = 2047;
-            if (exponent < -2048) exponent = -2048;
-            signs[lane] = all_positive ? 1'b0 : 1'($urandom);
-            if (cancel && lane % 2 == 1) begin
-              sig = SigWidth'(sigs[32*(lane-1)+:32]);
-              exponent = int'($signed(exps[12*(lane-1)+:12]));
-              signs[lane] = ~signs[lane-1];
-              if (lane == 1 && $urandom_range(1) == 0) sig = sig ^ SigWidth'(1);
-            end
-            sigs[32*lane+:32] = 32'(sig);
-            exps[12*lane+:12] = 12'(exponent);
-          end
-          pick = $urandom_range(49);
-          if (pick == 0) nans[$urandom_range(SumLanes-1)] = 1'b1;
-          else if (pick == 1) infs[$urandom_range(SumLanes-1)] = 1'b1;
-          else if (pick == 2) begin
-            infs[$urandom_range(SumLanes-1)] = 1'b1;
-            infs[$urandom_range(SumLanes-1)] = 1'b1;
-          end
-
-          entry.due = cycle + AlignSumLatency + 1;
-          entry.expected = rpa_dpi_align_sum16(signs, sigs, exps, nans, infs, Frac);
-          entry.host = arith_ref_align_sum16(signs, sigs, exps, nans, infs, Frac);
-          entry.stimulus = $sformatf("sign %04h nan %04h inf %04h sig %0128h exp %048h", signs,
-                                     nans, infs, sigs, exps);
-          if (nans != '0 || infs != '0) sum_specials[config_index]++;
-          else if (entry.host == Fp32PosZero && cancel) sum_cancels[config_index]++;
-          else if (entry.host[30:23] == 8'h00 && entry.host[22:0] != '0)
-            sum_subnormals[config_index]++;
-          pending.push_back(entry);
-
-          in_valid  <= 1'b1;
-          lane_sign <= signs;
-          lane_nan  <= nans;
-          lane_inf  <= infs;
-          for (int lane = 0; lane < SumLanes; lane++) begin
-            lane_sig[lane] <= SigWidth'(sigs[32*lane+:32]);
-            lane_exp[lane] <= exps[12*lane+:12];
-          end
-          sent++;
-        end
-      end
-    end
-  end
-
   // COMPLETION
   function automatic void require_coverage(input string name, input int count);
     $display("coverage %-28s %0d", name, count);
@@ -538,17 +365,12 @@ module tb_arith;
   endfunction
 
   initial begin
-    int unsigned sums_done;
     errors = 0;
     wait (rst_n);
     forever begin
       @(posedge clk);
-      sums_done = 0;
-      for (int config_index = 0; config_index < SumConfigs; config_index++) begin
-        if (sum_checked[config_index] == SumVectors) sums_done++;
-      end
       if (mul_checked == MulVectors && add_checked == ScaleAddVectors
-          && round_checked == RoundVectors && sums_done == SumConfigs) begin
+          && round_checked == RoundVectors) begin
         break;
       end
       if (cycle > CycleLimit) begin
@@ -557,8 +379,8 @@ module tb_arith;
         break;
       end
     end
-    $display("checked: mul %0d, scale_add %0d, round %0d, align_sum %0d/%0d/%0d", mul_checked,
-             add_checked, round_checked, sum_checked[0], sum_checked[1], sum_checked[2]);
+    $display("checked: mul %0d, scale_add %0d, round %0d", mul_checked, add_checked,
+             round_checked);
     require_coverage("mul ties", mul_ties);
     require_coverage("mul subnormal results", mul_subnormals);
     require_coverage("mul overflows", mul_overflows);
@@ -566,14 +388,6 @@ module tb_arith;
     require_coverage("scale_add exact zeros", add_cancels);
     require_coverage("scale_add subnormal results", add_subnormals);
     require_coverage("scale_add shift gaps over 100", add_far);
-    for (int config_index = 0; config_index < SumConfigs; config_index++) begin
-      require_coverage($sformatf("align_sum%0d specials", config_index),
-                       sum_specials[config_index]);
-      require_coverage($sformatf("align_sum%0d exact zeros", config_index),
-                       sum_cancels[config_index]);
-      require_coverage($sformatf("align_sum%0d subnormal results", config_index),
-                       sum_subnormals[config_index]);
-    end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
