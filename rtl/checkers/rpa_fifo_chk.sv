@@ -12,8 +12,11 @@ module rpa_fifo_chk #(
     input logic [CountWidth-1:0] count
 );
 
-  count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
+  // A depth of 2^n - 1 fills the count field, so the range check has nothing to test.
+  if (Depth + 1 < (1 << CountWidth)) begin : g_range
+    count_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
+  end
 
   full_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) count == CountWidth'(Depth) |-> !in_ready);
@@ -29,13 +32,13 @@ module rpa_fifo_chk #(
 endmodule
 
 bind rpa_fifo rpa_fifo_chk #(
-    .Depth (Depth)
+    .Depth(Depth)
 ) u_fifo_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (in_valid),
-    .in_ready  (in_ready),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
-    .count     (count)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .count    (count)
 );

@@ -8,7 +8,7 @@ package rpa_kv_reader_pkg;
   localparam int unsigned PageBeatWidth = PageBurstWidth + $clog2(BurstBeats);
   localparam int unsigned StageSlotsMax = 8;
   localparam int unsigned PageQueueDepth = StageSlotsMax + 2;
-  localparam int unsigned BeatQueueDepth = 4;
+  localparam int unsigned BeatQueueDepth = 3;
 
   // STAGING RING LAYOUT
   localparam int unsigned BeatChunks = DataWidth / StageWordWidth;
