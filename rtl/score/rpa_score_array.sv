@@ -8,8 +8,8 @@ module rpa_score_array
 ) (
     input logic clk,
     input logic rst_n,
-    input fmt_e fmt,
-    input logic dim128,
+    input fmt_e job_fmt,    // job link, registered here
+    input logic job_dim128,
 
     // ROW ISSUE
     input logic                      issue,
@@ -20,11 +20,11 @@ module rpa_score_array
     input logic [StageReadWidth-1:0] stage_rdata,
 
     // QUERY ROW REGISTERS
-    input  logic [ NumLanes-1:0][ElemWidth-2:0] query_exp,
-    input  logic [QueryBits-1:0]                query_row,
-    output logic                                query_use_next,
-    output logic                                query_copy,
-    output logic                                query_load_block,
+    input  logic [  NumLanes-1:0][ElemWidth-2:0] query_exp,
+    input  logic [ QueryBits-1:0]                query_row,
+    output logic [NumLanes/2-1:0]                query_use_next,
+    output logic                                 query_copy,
+    output logic                                 query_load_block,
 
     // RAW SCORES
     output logic                  raw_valid,
@@ -42,6 +42,13 @@ module rpa_score_array
   localparam int unsigned HalfLanes = NumLanes / NumHalves;
   localparam int unsigned AlignedWidth = 24;
   localparam int unsigned NormLatency = 4;
+  localparam int unsigned NumPairs = NumLanes / 2;
+  localparam int unsigned FlagLanes = 4;
+  localparam int unsigned FlagGroups = NumLanes / FlagLanes;
+  localparam int unsigned BlockLanes = 16;
+  localparam int unsigned NumBlocks = NumLanes / BlockLanes;
+  localparam int unsigned HalfBlocks = NumBlocks / NumHalves;
+  localparam int unsigned GroupWidth = 2 * ElemWidth;
 
   // Exponent sums are query field plus key field, and the lane exponent is the
   // sum less 268 for BF16 keys or 148 for FP8 keys.
@@ -59,15 +66,17 @@ module rpa_score_array
     logic fresh;
   } row_info_t;
 
-  function automatic sum_exp_t exp_max(input sum_exp_t a, input sum_exp_t b);
-    return (a > b) ? a : b;
-  endfunction
-
-  logic split;  // FP8 with d = 64: two heads, two sums
+  // MODE FLAGS
+  logic job_split;
+  logic job_long;
+  logic job_bf16;
+  logic [2:0] split;  // FP8 with d = 64: two heads, two sums
   logic long_row;  // BF16 with d = 128: two reads a row and one extra stage
+  logic bf16;
 
-  assign split = (fmt == FMT_FP8) && !dim128;
-  assign long_row = (fmt == FMT_BF16) && dim128;
+  assign job_split = (job_fmt == FMT_FP8) && !job_dim128;
+  assign job_long  = (job_fmt == FMT_BF16) && job_dim128;
+  assign job_bf16  = (job_fmt == FMT_BF16);
 
   // ROW INFORMATION
   row_info_t info_1;
@@ -79,23 +88,21 @@ module rpa_score_array
   /* verilator lint_on UNUSEDSIGNAL */
   logic info_4_valid;
   logic info_4_out;
-  logic info_4_second;
   logic info_5_valid;
   logic info_5_out;
   logic [NormLatency-1:0] norm_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      info_1        <= '0;
-      info_2        <= '0;
-      info_x        <= '0;
-      info_3        <= '0;
-      info_4_valid  <= 1'b0;
-      info_4_out    <= 1'b0;
-      info_4_second <= 1'b0;
-      info_5_valid  <= 1'b0;
-      info_5_out    <= 1'b0;
-      norm_valid    <= '0;
+      info_1       <= '0;
+      info_2       <= '0;
+      info_x       <= '0;
+      info_3       <= '0;
+      info_4_valid <= 1'b0;
+      info_4_out   <= 1'b0;
+      info_5_valid <= 1'b0;
+      info_5_out   <= 1'b0;
+      norm_valid   <= '0;
     end else begin
       info_1 <= '{
           valid: issue,
@@ -109,7 +116,6 @@ module rpa_score_array
       info_3 <= long_row ? info_x : info_2;
       info_4_valid <= info_3.valid;
       info_4_out <= info_3.out;
-      info_4_second <= info_3.second_half;
       info_5_valid <= info_4_valid;
       info_5_out <= info_4_out;
       norm_valid <= {norm_valid[NormLatency-2:0], info_5_out};
@@ -120,11 +126,65 @@ module rpa_score_array
   assign busy = info_1.valid || info_2.valid || info_x.valid || info_3.valid || info_4_valid
       || info_5_valid || (norm_valid != '0);
 
-  // The row in X1 reads the next query register until the first row of its
-  // head has moved into the multiply stage and the register has been copied.
-  assign query_use_next = info_1.fresh || info_2.fresh || (long_row && info_x.fresh);
   assign query_copy = long_row ? info_x.fresh : info_2.fresh;
   assign query_load_block = long_row && info_1.fresh;
+
+  // FLAG COPIES
+  // Each lane group has its own copies of the mode and row flags, loaded from
+  // the same inputs as the flags they replace, so that no copy drives more than
+  // about 32 loads. The blocks carry keep because yosys merges flip-flops that
+  // share a D input.
+  logic [FlagGroups-1:0] token_swap_1;
+  logic [FlagGroups-1:0] bf16_1;
+  logic [FlagGroups-1:0] long_row_x;
+  logic [NumBlocks-1:0] second_half_1;
+  logic [NumPairs-1:0] bf16_3;
+  logic [NumPairs-1:0] second_half_3;
+  logic odd_token_d;
+  logic second_half_d;
+  logic second_half_3_d;
+  logic use_next_d;
+
+  assign odd_token_d = rst_n && issue_odd_token;
+  assign second_half_d = rst_n && issue && issue_second_half;
+  assign second_half_3_d = rst_n && (job_long ? info_x.second_half : info_2.second_half);
+
+  // The row in X1 reads the next query register until the first row of its
+  // head has moved into the multiply stage and the register has been copied.
+  assign use_next_d = rst_n && ((issue && issue_fresh) || info_1.fresh
+      || (job_long && info_2.fresh));
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    split    <= {3{job_split}};
+    long_row <= job_long;
+    bf16     <= job_bf16;
+  end
+
+  for (genvar group = 0; group < FlagGroups; group++) begin : g_flag_group
+    localparam bit Upper = group >= FlagGroups / NumHalves;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      token_swap_1[group] <= job_split && (odd_token_d != Upper);
+      bf16_1[group]       <= job_bf16;
+      long_row_x[group]   <= job_long;
+    end
+  end
+
+  for (genvar block = 0; block < NumBlocks; block++) begin : g_flag_block
+    (* keep *)
+    always_ff @(posedge clk) second_half_1[block] <= second_half_d;
+  end
+
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_flag_pair
+    (* keep *)
+    always_ff @(posedge clk) begin
+      bf16_3[pair]         <= job_bf16;
+      second_half_3[pair]  <= second_half_3_d;
+      query_use_next[pair] <= use_next_d;
+    end
+  end
 
   // STAGES 1 AND 2: EXPONENT MAXIMUM
   logic [StageReadWidth-1:0] key_2;
@@ -133,17 +193,21 @@ module rpa_score_array
   sum_exp_t [NumHalves-1:0] half_max;
   sum_exp_t whole_max;
   sum_exp_t whole_x;
-  sum_exp_t [NumHalves-1:0] emax_3;
+  sum_exp_t pair_max;
+  sum_exp_t [NumHalves-1:0] emax_next;
+  logic emax_load;
+  sum_exp_t [NumBlocks-1:0] emax_3;
   sum_exp_t [NumHalves-1:0] emax_4;
 
   rpa_score_maxexp #(
-      .SumExpWidth(SumExpWidth)
+      .SumExpWidth(SumExpWidth),
+      .FlagLanes  (FlagLanes),
+      .BlockLanes (BlockLanes)
   ) u_maxexp (
       .clk        (clk),
-      .fmt        (fmt),
-      .dim128     (dim128),
-      .odd_token  (info_1.odd_token),
-      .second_half(info_1.second_half),
+      .bf16       (bf16_1),
+      .token_swap (token_swap_1),
+      .second_half(second_half_1),
       .stage_row  (stage_rdata),
       .query_exp  (query_exp),
       .key_row    (key_2),
@@ -153,16 +217,44 @@ module rpa_score_array
 
   // A BF16 row with d = 128 needs the Emax of both of its reads. Its first
   // read waits one extra stage, and the Emax of the pair is formed when the
-  // second read leaves stage 2.
+  // second read leaves stage 2. The three comparisons of the pair maximum sit
+  // side by side to keep stage 2 at four comparison levels.
+  always_comb begin
+    if ((whole_x > half_max[0]) && (whole_x > half_max[1])) begin
+      pair_max = whole_x;
+    end else begin
+      pair_max = whole_max;
+    end
+    if (long_row) begin
+      emax_next = {2{pair_max}};
+    end else if (split[2]) begin
+      emax_next = half_max;
+    end else begin
+      emax_next = {2{whole_max}};
+    end
+  end
+
+  assign emax_load = !long_row || info_2.second_half;
+
   always_ff @(posedge clk) begin
     key_x   <= key_2;
     whole_x <= whole_max;
-    key_3   <= long_row ? key_x : key_2;
-    emax_4  <= emax_3;
-    if (!long_row) begin
-      emax_3 <= split ? half_max : {whole_max, whole_max};
-    end else if (info_2.second_half) begin
-      emax_3 <= {2{exp_max(whole_x, whole_max)}};
+    emax_4  <= {emax_3[HalfBlocks], emax_3[0]};
+  end
+
+  // Emax and the key row select have one copy per block or lane group.
+  for (genvar block = 0; block < NumBlocks; block++) begin : g_emax
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (emax_load) emax_3[block] <= emax_next[block/HalfBlocks];
+    end
+  end
+
+  for (genvar group = 0; group < FlagGroups; group++) begin : g_key
+    localparam int unsigned Low = GroupWidth * group;
+
+    always_ff @(posedge clk) begin
+      key_3[Low+:GroupWidth] <= long_row_x[group] ? key_x[Low+:GroupWidth] : key_2[Low+:GroupWidth];
     end
   end
 
@@ -175,13 +267,14 @@ module rpa_score_array
 
   rpa_score_lanes #(
       .SumExpWidth(SumExpWidth),
+      .BlockLanes (BlockLanes),
       .SumWidth   (SumWidth),
       .TreeRows   (TreeRows),
       .CountWidth (CountWidth)
   ) u_lanes (
       .clk         (clk),
-      .fmt         (fmt),
-      .second_half (info_3.second_half),
+      .bf16        (bf16_3),
+      .second_half (second_half_3),
       .key_row     (key_3),
       .query_row   (query_row),
       .emax        (emax_3),
@@ -200,7 +293,7 @@ module rpa_score_array
   logic [1:0][SumWidth-1:0] join_pair;
   logic [NumHalves-1:0][SumWidth-1:0] sum_d;
   logic [NumHalves-1:0][SumWidth-1:0] sum_5;
-  logic accumulate;
+  logic accumulate;  // BF16 with d = 128: second read, registered with stage 4
   logic [NumHalves-1:0] nan_d;
   logic [NumHalves-1:0] pos_inf_d;
   logic [NumHalves-1:0] neg_inf_d;
@@ -210,7 +303,13 @@ module rpa_score_array
   logic [NumHalves-1:0][LaneExpWidth-1:0] emax_d;
   logic [NumHalves-1:0][LaneExpWidth-1:0] emax_5;
 
-  assign accumulate = long_row && info_4_second;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accumulate <= 1'b0;
+    end else begin
+      accumulate <= job_long && info_3.second_half;
+    end
+  end
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
     logic [TreeRows:0][SumWidth-1:0] rows;
@@ -226,7 +325,7 @@ module rpa_score_array
         .out_rows(half_pair[half])
     );
 
-    assign emax_d[half] = LaneExpWidth'(emax_4[half]) - ((fmt == FMT_BF16) ? Bf16SumBias : Fp8SumBias);
+    assign emax_d[half] = LaneExpWidth'(emax_4[half]) - (bf16 ? Bf16SumBias : Fp8SumBias);
   end
 
   assign join_rows = {accumulate ? sum_5[0] : '0, half_pair[1], half_pair[0]};
@@ -243,12 +342,13 @@ module rpa_score_array
   // One carry-propagate adder serves the joined sum, or head h at FP8 with d = 64.
   logic [1:0][SumWidth-1:0] low_pair;
 
-  assign low_pair = split ? half_pair[0] : join_pair;
+  assign low_pair[0] = split[0] ? half_pair[0][0] : join_pair[0];
+  assign low_pair[1] = split[1] ? half_pair[0][1] : join_pair[1];
   assign sum_d[0] = low_pair[0] + low_pair[1];
   assign sum_d[1] = half_pair[1][0] + half_pair[1][1];
 
   always_comb begin
-    if (split) begin
+    if (split[2]) begin
       nan_d     = half_nan;
       pos_inf_d = half_pos_inf;
       neg_inf_d = half_neg_inf;

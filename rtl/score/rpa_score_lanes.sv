@@ -6,17 +6,20 @@ module rpa_score_lanes
     parameter  int unsigned SumWidth    = 32,
     parameter  int unsigned TreeRows    = 8,
     parameter  int unsigned CountWidth  = 7,
+    parameter  int unsigned BlockLanes  = 16,
     localparam int unsigned ElemWidth   = 16,
     localparam int unsigned RowBits     = StageReadWidth,
     localparam int unsigned QueryBits   = NumLanes * ElemWidth,
-    localparam int unsigned NumHalves   = 2
+    localparam int unsigned NumHalves   = 2,
+    localparam int unsigned NumPairs    = NumLanes / 2,
+    localparam int unsigned NumBlocks   = NumLanes / BlockLanes
 ) (
     input  logic                                                clk,
-    input  fmt_e                                                fmt,
-    input  logic                                                second_half,
+    input  logic [ NumPairs-1:0]                                bf16,
+    input  logic [ NumPairs-1:0]                                second_half,
     input  logic [  RowBits-1:0]                                key_row,
     input  logic [QueryBits-1:0]                                query_row,
-    input  logic [NumHalves-1:0][SumExpWidth-1:0]               emax,
+    input  logic [NumBlocks-1:0][SumExpWidth-1:0]               emax,
     output logic [NumHalves-1:0][   TreeRows-1:0][SumWidth-1:0] tree_rows,
     output logic [NumHalves-1:0][ CountWidth-1:0]               negatives,
     output logic [NumHalves-1:0]                                half_nan,
@@ -24,7 +27,6 @@ module rpa_score_lanes
     output logic [NumHalves-1:0]                                half_neg_inf
 );
 
-  localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfLanes = NumLanes / NumHalves;
   localparam int unsigned FieldWidth = 8;
   localparam int unsigned NibbleWidth = 4;
@@ -66,19 +68,16 @@ module rpa_score_lanes
     return result;
   endfunction
 
-  logic bf16;
   logic [NumLanes-1:0] lane_sign;
   logic [NumLanes-1:0] lane_nan;
   logic [NumLanes-1:0] lane_inf;
   logic [NumLanes-1:0][SumWidth-1:0] lane_row;
 
-  assign bf16 = (fmt == FMT_BF16);
-
   // LANE PAIRS
   // FP8 keys give two 8 x 4 products. A BF16 key splits its significand over
   // the pair, and the even lane takes the exact 16-bit sum of both products.
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
-    localparam int unsigned Half = (2 * pair) / HalfLanes;
+    localparam int unsigned Block = (2 * pair) / BlockLanes;
 
     logic [ElemWidth-1:0] query_pair;
     logic [ElemWidth-1:0] query_odd;
@@ -110,7 +109,7 @@ module rpa_score_lanes
     logic ko_nan;
     logic ko_inf;
 
-    assign query_pair = second_half ? query_row[ElemWidth*(2*pair+1)+:ElemWidth]
+    assign query_pair = second_half[pair] ? query_row[ElemWidth*(2*pair+1)+:ElemWidth]
                                     : query_row[ElemWidth*(2*pair)+:ElemWidth];
     assign query_odd = query_row[ElemWidth*(2*pair+1)+:ElemWidth];
     assign key_bits = key_row[ElemWidth*pair+:ElemWidth];
@@ -174,14 +173,14 @@ module rpa_score_lanes
     logic [NarrowWidth-1:0] odd_product;
     logic [ProdWidth-1:0] prod[2];
 
-    assign even_nibble = bf16 ? kb_sig[7:4] : ke_sig[7:4];
-    assign odd_nibble = bf16 ? kb_sig[3:0] : ko_sig[7:4];
-    assign odd_query_sig = bf16 ? pair_sig : odd_sig;
+    assign even_nibble = bf16[pair] ? kb_sig[7:4] : ke_sig[7:4];
+    assign odd_nibble = bf16[pair] ? kb_sig[3:0] : ko_sig[7:4];
+    assign odd_query_sig = bf16[pair] ? pair_sig : odd_sig;
     assign even_product = pair_sig * even_nibble;
     assign odd_product = odd_query_sig * odd_nibble;
-    assign prod[0] = bf16 ? {even_product, NibbleWidth'(0)} + ProdWidth'(odd_product)
+    assign prod[0] = bf16[pair] ? {even_product, NibbleWidth'(0)} + ProdWidth'(odd_product)
                           : {even_product, NibbleWidth'(0)};
-    assign prod[1] = bf16 ? '0 : {odd_product, NibbleWidth'(0)};
+    assign prod[1] = bf16[pair] ? '0 : {odd_product, NibbleWidth'(0)};
 
     // SIGNS, EXPONENT SUMS AND SPECIAL VALUES
     logic [1:0] sign;
@@ -191,22 +190,22 @@ module rpa_score_lanes
     logic even_key_nan;
     logic even_key_inf;
 
-    assign even_key_zero = bf16 ? (kb_sig == '0) : (ke_sig == '0);
-    assign even_key_nan = bf16 ? kb_nan : ke_nan;
-    assign even_key_inf = bf16 && kb_inf;
+    assign even_key_zero = bf16[pair] ? (kb_sig == '0) : (ke_sig == '0);
+    assign even_key_nan = bf16[pair] ? kb_nan : ke_nan;
+    assign even_key_inf = bf16[pair] && kb_inf;
 
-    assign sign[0] = pair_sign ^ (bf16 ? kb_sign : ke_sign);
-    assign distance[0] = exp_distance(emax[Half], pair_field, bf16 ? kb_field : ke_field);
+    assign sign[0] = pair_sign ^ (bf16[pair] ? kb_sign : ke_sign);
+    assign distance[0] = exp_distance(emax[Block], pair_field, bf16[pair] ? kb_field : ke_field);
     assign special[0] = pair_nan || pair_inf || even_key_nan || even_key_inf;
     assign lane_nan[2*pair] = pair_nan || even_key_nan || (pair_inf && even_key_zero)
         || (even_key_inf && (pair_sig == '0));
     assign lane_inf[2*pair] = pair_inf || even_key_inf;
 
-    assign sign[1] = !bf16 && (odd_sign ^ ko_sign);
-    assign distance[1] = exp_distance(emax[Half], odd_field, ko_field);
-    assign special[1] = !bf16 && (odd_nan || odd_inf || ko_nan);
-    assign lane_nan[2*pair+1] = !bf16 && (odd_nan || ko_nan || (odd_inf && (ko_sig == '0)));
-    assign lane_inf[2*pair+1] = !bf16 && odd_inf;
+    assign sign[1] = !bf16[pair] && (odd_sign ^ ko_sign);
+    assign distance[1] = exp_distance(emax[Block], odd_field, ko_field);
+    assign special[1] = !bf16[pair] && (odd_nan || odd_inf || ko_nan);
+    assign lane_nan[2*pair+1] = !bf16[pair] && (odd_nan || ko_nan || (odd_inf && (ko_sig == '0)));
+    assign lane_inf[2*pair+1] = !bf16[pair] && odd_inf;
 
     // ALIGNMENT
     // The sign is applied before the shift: shifting the inverted product in

@@ -3,16 +3,19 @@ module rpa_score_maxexp
   import rpa_pkg::*;
 #(
     parameter  int unsigned SumExpWidth = 9,
+    parameter  int unsigned FlagLanes   = 4,
+    parameter  int unsigned BlockLanes  = 16,
     localparam int unsigned ElemWidth   = 16,
     localparam int unsigned QueryWidth  = ElemWidth - 1,
     localparam int unsigned RowBits     = StageReadWidth,
-    localparam int unsigned NumHalves   = 2
+    localparam int unsigned NumHalves   = 2,
+    localparam int unsigned FlagGroups  = NumLanes / FlagLanes,
+    localparam int unsigned NumBlocks   = NumLanes / BlockLanes
 ) (
     input logic clk,
-    input fmt_e fmt,
-    input logic dim128,
-    input logic odd_token,  // FP8 with d = 64: upper token of the ring row
-    input logic second_half,  // BF16 with d = 128: elements 64 to 127
+    input logic [FlagGroups-1:0] bf16,
+    input logic [FlagGroups-1:0] token_swap,  // FP8 with d = 64: take the token of the other half
+    input logic [NumBlocks-1:0] second_half,  // BF16 with d = 128: elements 64 to 127
     input logic [RowBits-1:0] stage_row,
     input logic [NumLanes-1:0][QueryWidth-1:0] query_exp,  // query elements without sign
     output logic [RowBits-1:0] key_row,  // lane order, one stage later
@@ -21,8 +24,9 @@ module rpa_score_maxexp
 );
 
   localparam int unsigned NumPairs = NumLanes / 2;
-  localparam int unsigned HalfBits = RowBits / 2;
-  localparam int unsigned GroupLanes = 2;
+  localparam int unsigned HalfPairs = NumPairs / NumHalves;
+  localparam int unsigned GroupLanes = 8;
+  localparam int unsigned GroupLevels = $clog2(GroupLanes);
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
   localparam int unsigned HalfLevels = $clog2(HalfGroups);
@@ -36,14 +40,17 @@ module rpa_score_maxexp
 
   // LANE ORDER
   // At FP8 with d = 64 a ring row holds two tokens, and both halves of the
-  // array take the same token against heads h and h + 1.
-  logic fp8_short;
-  logic [HalfBits-1:0] token_half;
+  // array take the same token against heads h and h + 1. The lower half swaps
+  // in the upper token for an odd token, and the upper half the lower token
+  // for an even one.
   logic [RowBits-1:0] lane_row;
 
-  assign fp8_short  = (fmt == FMT_FP8) && !dim128;
-  assign token_half = odd_token ? stage_row[RowBits-1:HalfBits] : stage_row[HalfBits-1:0];
-  assign lane_row   = fp8_short ? {token_half, token_half} : stage_row;
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_order
+    localparam int unsigned Partner = (pair + HalfPairs) % NumPairs;
+
+    assign lane_row[ElemWidth*pair+:ElemWidth] = token_swap[2*pair/FlagLanes]
+        ? stage_row[ElemWidth*Partner+:ElemWidth] : stage_row[ElemWidth*pair+:ElemWidth];
+  end
 
   // EXPONENT SUMS
   // A lane that is zero, NaN or infinite takes 0, below every live sum. With
@@ -109,11 +116,11 @@ module rpa_score_maxexp
           .infinite(key_fp8_inf)
       );
 
-      assign carrier = (side == 1) == second_half;
+      assign carrier = (side == 1) == second_half[Lane/BlockLanes];
       assign query_live = !query_nan && !query_inf && (query_sig != '0);
 
       always_comb begin
-        if (fmt == FMT_BF16) begin
+        if (bf16[Lane/FlagLanes]) begin
           key_live  = carrier && !key_bf16_nan && !key_bf16_inf && (key_bf16_sig != '0);
           key_field = key_bf16_field;
         end else begin
@@ -138,15 +145,27 @@ module rpa_score_maxexp
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // STAGE 1: MAXIMUM OF EACH LANE PAIR
-  // The key row arrives late in the cycle, so stage 1 takes one comparison and
-  // stage 2 the other six.
+  // STAGE 1: MAXIMUM OF EACH GROUP OF EIGHT LANES
+  // The key row arrives late in the cycle, so stage 1 takes three comparison
+  // levels and stage 2 the other four.
   sum_exp_t group_max_d[NumGroups];
   sum_exp_t group_max_q[NumGroups];
 
   always_comb begin
+    sum_exp_t level_max[GroupLevels+1][GroupLanes];
     for (int group = 0; group < int'(NumGroups); group++) begin
-      group_max_d[group] = exp_max(lane_sum[GroupLanes*group], lane_sum[GroupLanes*group+1]);
+      for (int lane = 0; lane < int'(GroupLanes); lane++) begin
+        level_max[0][lane] = lane_sum[group*GroupLanes+lane];
+      end
+      for (int level = 0; level < int'(GroupLevels); level++) begin
+        for (int node = 0; node < int'(GroupLanes >> (level + 1)); node++) begin
+          level_max[level+1][node] = exp_max(level_max[level][2*node], level_max[level][2*node+1]);
+        end
+        for (int node = int'(GroupLanes >> (level + 1)); node < int'(GroupLanes); node++) begin
+          level_max[level+1][node] = '0;
+        end
+      end
+      group_max_d[group] = level_max[GroupLevels][0];
     end
   end
 

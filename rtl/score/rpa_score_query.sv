@@ -27,7 +27,7 @@ module rpa_score_query
     input logic next_take,  // a fresh row issued with the next pass
     input logic load_block,
     input logic copy,
-    input logic use_next,
+    input logic [NumLanes/2-1:0] use_next,  // one copy per lane pair
     output logic next_ready,
     output head_t next_pass,
     output logic [NumLanes-1:0][ElemWidth-2:0] query_exp,
@@ -226,7 +226,7 @@ module rpa_score_query
       if (copy) current_row[position] <= next_row[position];
     end
 
-    assign query_exp[position] = use_next ? next_row[position][ElemWidth-2:0]
+    assign query_exp[position] = use_next[position/2] ? next_row[position][ElemWidth-2:0]
                                           : current_row[position][ElemWidth-2:0];
     assign query_row[ElemWidth*position+:ElemWidth] = current_row[position];
   end

@@ -106,7 +106,7 @@ module rpa_score_unit
   logic next_take;
   logic load_block;
   logic query_copy;
-  logic use_next;
+  logic [NumLanes/2-1:0] use_next;
   logic next_ready;
   head_t next_pass;
   logic [NumLanes-1:0][ElemWidth-2:0] query_exp;
@@ -227,8 +227,8 @@ module rpa_score_unit
   rpa_score_array u_array (
       .clk              (clk),
       .rst_n            (rst_n),
-      .fmt              (fmt),
-      .dim128           (dim128),
+      .job_fmt          (compute_job.desc.fmt),
+      .job_dim128       (compute_job.desc.dim128),
       .issue            (issue),
       .issue_out        (issue_out),
       .issue_second_half(issue_second_half),
