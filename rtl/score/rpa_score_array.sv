@@ -218,7 +218,7 @@ module rpa_score_array
   // A BF16 row with d = 128 needs the Emax of both of its reads. Its first
   // read waits one extra stage, and the Emax of the pair is formed when the
   // second read leaves stage 2. The three comparisons of the pair maximum sit
-  // side by side to keep stage 2 at four comparison levels.
+  // side by side to keep stage 2 at five comparison levels.
   always_comb begin
     if ((whole_x > half_max[0]) && (whole_x > half_max[1])) begin
       pair_max = whole_x;

@@ -25,7 +25,7 @@ module rpa_score_maxexp
 
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfPairs = NumPairs / NumHalves;
-  localparam int unsigned GroupLanes = 8;
+  localparam int unsigned GroupLanes = 4;
   localparam int unsigned GroupLevels = $clog2(GroupLanes);
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
@@ -145,9 +145,9 @@ module rpa_score_maxexp
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // STAGE 1: MAXIMUM OF EACH GROUP OF EIGHT LANES
-  // The key row arrives late in the cycle, so stage 1 takes three comparison
-  // levels and stage 2 the other four.
+  // STAGE 1: MAXIMUM OF EACH GROUP OF FOUR LANES
+  // The key row arrives late in the cycle, so stage 1 takes two comparison
+  // levels and stage 2 the other five.
   sum_exp_t group_max_d[NumGroups];
   sum_exp_t group_max_q[NumGroups];
 
