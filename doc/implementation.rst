@@ -15,7 +15,9 @@ under ``build/synth``). The summary ends with the two checks, area under
 50,000 um2 and at least 222 ps of setup slack before placement, and the
 report step fails when a section is missing. ``make synth-unit UNIT=<unit>``
 does the same for one unit in its flat-port wrapper under ``syn/units``,
-against the unit's allocation. ``make pnr`` carries the full run on through
+against the unit's allocation. ``make synth-flat`` synthesizes the design
+with every unit flattened and traces the paths that leave the front end's
+descriptor store (see Descriptor path below). ``make pnr`` carries the full run on through
 floorplan, placement, clock tree and routing. The targets need
 ``FLOW_HOME`` to point at the flow scripts, and none writes outside
 ``build``.
@@ -33,6 +35,9 @@ platform default.
   way, and the first version measured less area and more slack with it.
 - ``ABC_AREA = 1`` selects the flow's area script for that pass (see
   Settings measured below).
+- ``DONT_USE_CELLS`` is the platform list plus ``DFFHQx4``, so flip-flops
+  map to ``DFFHQNx1``. The platform sets the list after the design config
+  is read, so the line carries ``override``.
 - ``ADDER_MAP_FILE`` is empty, so adders keep the flow's Kogge-Stone carry
   tree instead of becoming chains of full-adder cells.
 - ``CORNER = WC`` maps and times at the slow corner (SS, 0.63 V, 100 C).
@@ -120,14 +125,10 @@ Results
 -------
 
 ``make synth`` with the settings above gave the figures below. Yosys took
-29 minutes, and the design has 464,824 standard cells, of which 31,104 are
-flip-flops (all ``DFFHQx4``, 11,300 um2), and 79 macros. Areas are from the
-slow-corner Liberty, in um2, macros excluded. The run was made on the
-rebuilt RTL before three late changes: the per-job drop bits of the reorder
-buffer (16 flip-flops), a last timing revision of the score unit (registered
-job tag and mode flags), and one shared carry-save tree module in place of
-the value accumulator's own copy.
-The unit runs of ``make synth-unit`` are listed beside it.
+27 minutes, and the design has 495,465 standard cells, of which 30,681 are
+flip-flops (all ``DFFHQNx1``, 8,947 um2), and 79 macros. Areas are from the
+slow-corner Liberty, in um2, macros excluded. The column "first version"
+is the first synthesis, before the units were rebuilt for area.
 
 .. list-table::
    :header-rows: 1
@@ -137,113 +138,141 @@ The unit runs of ``make synth-unit`` are listed beside it.
      - area
      - of which flip-flops
      - allocation
-     - alone (``make synth-unit``)
      - first version
    * - ``rpa_cmd_frontend``
-     - 6,319
-     - 842
-     - 347
+     - 6,882
+     - 805
+     - 278
      - 1,000
-     - 815, +919 ps
      - 737
    * - ``rpa_page_walker``
-     - 13,330
-     - 1,734
-     - 589
+     - 14,210
+     - 1,664
+     - 472
      - 2,000
-     - 1,574, +484 ps
      - 1,620
    * - ``rpa_kv_reader``
-     - 30,943
-     - 4,167
-     - 1,992
+     - 25,485
+     - 3,194
+     - 1,366
      - 4,500
-     - 4,131, +843 ps
      - 4,117
    * - ``rpa_score_unit``
-     - 171,658
-     - 18,800
-     - 3,294
+     - 205,717
+     - 21,575
+     - 2,739
      - 13,500
-     - 16,972, -19 ps
      - 33,820
    * - ``rpa_softmax``
-     - 28,381
-     - 3,584
-     - 917
+     - 29,049
+     - 3,417
+     - 734
      - 5,500
-     - 3,672, +393 ps
      - 5,058
    * - ``rpa_value_acc``
-     - 182,942
-     - 20,338
-     - 3,666
+     - 183,127
+     - 19,509
+     - 2,933
      - 15,500
-     - 22,759, +277 ps
      - 43,313
    * - ``rpa_merge_wb``
-     - 31,250
-     - 3,389
-     - 532
+     - 30,994
+     - 3,238
+     - 425
      - 4,500
-     - 3,396, +247 ps
      - 14,911
    * - total
-     - 464,824
-     - 52,854
-     - 11,337
+     - 495,465
+     - 53,402
+     - 8,947
      - 50,000
-     -
      - 103,577
 
-The design is 2,854 um2 (6%) over the budget. The score unit and the value
-accumulator are over their allocations by 5,300 and 4,800 um2, and the other
-five units are within theirs. Setup at the slow corner, before placement,
-passes with a worst slack of +313 ps on data paths and +725 ps from
-``rst_n``, so every path keeps the 222 ps margin. These figures have no wire
-parasitics and an ideal clock.
+The design is 3,402 um2 (7%) over the budget. The score unit and the value
+accumulator are over their allocations by 8,075 and 4,009 um2, and the
+other five units are within theirs. Setup at the slow corner, before
+placement, passes with a worst slack of +406 ps on data paths and +627 ps
+from ``rst_n``, so every path keeps the 222 ps margin. These figures have
+no wire parasitics and an ideal clock.
 
-The same RTL before the rebuild, synthesized with the earlier settings,
-came to 112,278 um2 with +84 ps (the first version with its 22-bit
-probabilities).
+The score array holds its own registered copies of the format flags, one
+per group of two to four lanes, and of the Emax of each 16-lane block. Each
+copy is an ``always_ff`` marked ``keep``, because Yosys would otherwise
+merge flip-flops with the same input back into one. Without the copies ABC
+buffered each flag as a chain of about 25 buffers to its hundreds of loads,
+about 1.4 ns of the cycle.
 
 Settings measured
 -----------------
 
-Each area lever of the flow was measured once on the full design, each run
-changing one setting against the run with the flow defaults (Kogge-Stone
-adders, the speed script and the default flip-flop choice).
+Each lever of the flow was measured once on the full design, on three
+revisions of the RTL:
+
+- A, the rebuilt units as first synthesized. Each run changes one setting
+  against the flow defaults (Kogge-Stone adders, the speed script and the
+  default flip-flop choice).
+- B, revision A with the reorder buffer's per-job drop bits, registered
+  score mode flags and the shared carry-save tree.
+- C, the current RTL, with three-entry reader beat queues and the score
+  array's timing work.
 
 .. list-table::
    :header-rows: 1
 
-   * - run
+   * - revision
+     - run
      - area
      - worst slack
-     - Yosys run time
-   * - flow defaults
+   * - A
+     - flow defaults
      - 53,076
      - +264 ps
-     - about 55 min
-   * - ``ABC_AREA = 1`` (kept)
+   * - A
+     - ``ABC_AREA = 1``
      - 52,854
      - +313 ps
-     - 29 min
-   * - ``SYNTH_OPERATIONS_ARGS = -booth``, no Kogge-Stone map
+   * - A
+     - ``SYNTH_OPERATIONS_ARGS = -booth``, no Kogge-Stone map
      - 53,922
-     - +184 ps (misses 222)
-     - 58 min
-   * - ``DFFHQx4`` excluded, so flops map to ``DFFHQNx1``
+     - +184 ps
+   * - A
+     - flip-flops on ``DFFHQNx1``
      - 51,439
-     - +88 ps (misses 222)
-     - 58 min
+     - +88 ps
+   * - B
+     - ``ABC_AREA = 1``, flip-flops on ``DFFHQx4``
+     - 51,032
+     - +43 ps
+   * - B
+     - ``ABC_AREA = 1``, flip-flops on ``DFFHQNx1``
+     - 49,272
+     - -19 ps
+   * - B
+     - ``ABC_AREA = 1``, flip-flops on ``DFFHQNx2``
+     - 49,730
+     - -19 ps
+   * - C (kept)
+     - ``ABC_AREA = 1``, flip-flops on ``DFFHQNx1``
+     - 53,402
+     - +406 ps
 
-The four runs were made at the same time on one machine, so the run times
-compare only roughly. The area script is the only setting that saves area
-and keeps the 222 ps margin, so it is kept. The ``DFFHQNx1`` choice saves
-1,637 um2 against the defaults but loses 176 ps, because most flops then
-need an inverter on their output. Its combination with the area script has
-not been measured.
+The area script with ``DFFHQNx1`` flip-flops is the smallest setting, and
+it is kept. The flip-flop choice does not move the worst path, which lies
+in the score array in every run of revisions A and B. The ``-D`` clock
+target that the flow hands to ABC has no effect on the area script. Three
+runs of an intermediate C with ``ABC_CLOCK_PERIOD_IN_PS`` at 2,222, 2,600
+and 3,000 ps gave the same area and slack.
+
+The area script maps each unit for the delay of its own deepest path and
+recovers area only on paths below it. Before the timing work the deepest
+path of the score unit was its exponent maximum, seven comparison levels
+in one stage. It missed the margin, but it let ABC map the lanes slowly and
+small. With the flag copies and the maximum split over two stages, the
+unit meets the margin with more than 500 ps to spare and grows by 4,600
+um2, while the amount of logic hardly changes. A variant with one comparison level in stage 1 and
+the Emax picked by three side-by-side comparisons was measured at 51,085
+um2 and +201 ps, which misses the margin by 21 ps, so the deeper split was
+kept.
 
 Worst paths
 -----------
@@ -257,49 +286,55 @@ The ten worst paths with distinct start and end registers, from the
    * - slack
      - depth
      - from, to
-   * - +313
-     - 44
-     - score unit job format register to a group maximum of the exponent
-       search (``rpa_score_maxexp.sv``)
-   * - +319
-     - 49
-     - score unit issue information to a lane tree row
-       (``rpa_score_lanes.sv``)
-   * - +368
-     - 53
-     - value operand register to a key reference of the exponent search
-       (``rpa_value_front.sv``)
-   * - +396
-     - 43
-     - value accumulator format register to a BF16 pair sum
-       (``rpa_value_align.sv``)
-   * - +398
+   * - +406
+     - 48
+     - value accumulator format register to a key reference of the
+       exponent search (``rpa_value_front.sv``)
+   * - +450
      - 42
-     - score constant injection to the scale multiplier carry row
-       (``rpa_fp32_mul.sv``)
-   * - +401
-     - 50
      - value partial leading-zero count to its normalized partial
        (``rpa_value_round.sv``)
-   * - +493
-     - 10
-     - softmax pair register to the running page maximum
-       (``rpa_softmax_intake.sv``)
-   * - +530
-     - 42
-     - accumulator update operand to its sum (``rpa_value_add.sv``)
-   * - +593
+   * - +502
      - 45
-     - score constant to the second scale multiplier (``rpa_fp32_mul.sv``)
-   * - +611
-     - 36
-     - value partial leading-zero count to the other partial of the pair
+     - accumulator update operand to its sum (``rpa_fp32_scale_add.sv``)
+   * - +528
+     - 41
+     - score row flag copy to a lane tree row (``rpa_score_lanes.sv``)
+   * - +530
+     - 50
+     - score group maximum to a block Emax register
+       (``rpa_score_array.sv``)
+   * - +561
+     - 37
+     - score constant injection to the scale multiplier carry row
+       (``rpa_fp32_mul.sv``)
+   * - +591
+     - 10
+     - softmax exponent valid to a P tile write mask (``rpa_value_tile.sv``)
+   * - +596
+     - 42
+     - score job constant to the second scale multiplier
+       (``rpa_fp32_mul.sv``)
+   * - +598
+     - 11
+     - K staging write offset to a V staging macro write
+       (``rpa_kv_reader_stage.sv``)
+   * - +603
+     - 41
+     - value partial limit to its normalized partial
        (``rpa_value_round.sv``)
 
-The compute job fields now leave the front end's descriptor store through a
-register, so the path from the store macro to both staging rings that
-failed in a flat run of the first version is gone by construction. A flat
-synthesis to show it has not been run on the rebuilt design.
+Descriptor path
+---------------
+
+The compute job fields leave the front end's descriptor store through a
+register, so no store macro output reaches the staging rings in the cycle
+it is read. A flat run of the first version had failed on that path.
+``make synth-flat`` checks it on a netlist with every unit flattened: it
+follows every timing path through the 128 output pins of the compute-side
+store macros and fails if one ends outside the front end. On the current
+RTL all of them (118 endpoints) end at the front end's ``compute_job``
+register, the worst with 1,951 ps of slack.
 
 Layout
 ------

@@ -11,30 +11,37 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - Standard-cell area is 52,854 um2 against 50,000
-     - Measured by ``make synth`` on the rebuilt design with the flow's
-       area script, the best of the settings measured that keeps 222 ps of
-       slack. The score unit and the value accumulator are over their
-       allocations (next two items), and the other five units meet theirs.
-       Flip-flops mapped to ``DFFHQNx1`` save a further 1,637 um2 but lose
-       the slack margin, and their combination with the area script has
-       not been measured.
+   * - Standard-cell area is 53,402 um2 against 50,000
+     - Measured by ``make synth`` with the flow's area script and
+       ``DFFHQNx1`` flip-flops, the smallest setting that keeps 222 ps of
+       slack (+406 ps). Two attempts were made: the rebuild of the score
+       unit, the value accumulator, the staging rings and the write-back
+       (52,854 um2 with +313 ps, a margin that did not hold on the next
+       revision), then the flip-flop choice, three-entry reader beat queues
+       and the score array's timing work. The smallest area measured is
+       49,272 um2, on the revision before the timing work, with -19 ps. The
+       area script maps each unit for the delay of its own deepest path, so
+       the 4,600 um2 that the score unit gained when its deepest path was
+       cut to meet the margin came from faster mapping of the lanes, not
+       from new logic (Raipur-ATTN implementation, Settings measured). The
+       score unit and the value accumulator are over their allocations
+       (next two items), and the other five units meet theirs.
    * - Score unit over its allocation
-     - 18,800 um2 in ``make synth`` against 13,500. Six unit runs of
-       ``make synth-unit UNIT=rpa_score_unit`` went from 19,153 to 16,972
-       um2. The lanes alone take about 8,100 um2, the two 2,048-bit query
-       row registers and their selects about 2,800, and the exponent search
-       about 2,100. The unit run alone (with 30% of the period taken by
-       input delays at its ports) also misses the 222 ps margin, by 241 ps
-       at its best (-19 ps), on the exponent maximum and the first tree
-       stage, while the full design meets the margin at +313 ps.
+     - 21,575 um2 in ``make synth`` against 13,500.
+       ``make synth-unit UNIT=rpa_score_unit`` gives 21,333 um2 with every
+       internal path above +500 ps. The lanes take about 8,100 um2 at the
+       area-oriented mapping of the earlier revision, the two 2,048-bit
+       query row registers and their selects about 2,800, and the exponent
+       search about 2,100. A variant with a one-level first stage of the
+       exponent search came to 19,258 um2 in the full design but missed the
+       margin by 21 ps.
    * - Value accumulator over its allocation
-     - ``make synth-unit UNIT=rpa_value_acc`` gives 22,759 um2 against
-       15,500 after three attempts (22,278, 21,884 and 22,759 um2; the last
-       one meets the slack). Each of the 128 lanes forms a 22 x 4-bit
-       product and shifts it over a 34-bit window before a carry-save tree,
-       about 140 um2 a lane. Narrower lane products would change the
-       numerics and the accuracy figures, so they were not taken.
+     - 19,509 um2 in ``make synth`` against 15,500. Three unit runs of an
+       earlier revision gave 22,278, 21,884 and 22,759 um2. Each of the 128
+       lanes forms a 22 x 4-bit product and shifts it over a 34-bit window
+       before a carry-save tree, about 140 um2 a lane. Narrower lane
+       products would change the numerics and the accuracy figures, so
+       they were not taken.
    * - Layout and gate-level checks not run
      - ``make pnr`` (routing, DRC, setup and hold at both corners) has not
        been run, and the synthesized netlist has not been simulated from X
@@ -58,12 +65,6 @@ needs every feature and no known data corruption or hang.
        the read enable is low. Every unit re-reads instead of relying on
        this, but a unit that did rely on it would not be caught in
        simulation.
-   * - Mutant M35 survives without a proof
-     - The reset value of a score pipeline bit (``info_4_second``) is
-       equivalent by reasoning (the reason is in ``dv/mutants/open.tsv``),
-       but neither a test that kills it nor an eqy proof exists. Both
-       waivers are taken (M26, M37). ``make mutants`` reports it as a known
-       issue and does not fail on it.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.

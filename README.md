@@ -79,8 +79,10 @@ the design into Yosys and checks for latches, loops and driver faults, `test`
 runs the unit and top-level tests, `formal` the reorder-buffer and
 staging-ring proofs, `coverage` the coverage build and cover points, and
 `mutants` the table of deliberate test bugs. `make synth` (about half an
-hour) synthesizes and times the full design, and `make synth-unit
-UNIT=rpa_score_unit` one unit alone (minutes). Verilator 5.052, slang, Yosys
+hour) synthesizes and times the full design, `make synth-unit
+UNIT=rpa_score_unit` one unit alone (minutes), and `make synth-flat` the
+flattened design with a trace of the descriptor store outputs.
+Verilator 5.052, slang, Yosys
 0.69 with `read_slang`, SymbiYosys, Python 3 with NumPy and ml-dtypes 0.6.0
 are needed; `.ci/run` installs the Python package.
 
@@ -95,12 +97,13 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.8% and 92.9% | `make top-perf_mult` |
 | output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
 | output elements beyond 4 BF16 ulp | none | none | same |
-| standard-cell area, macros excluded | under 50,000 um2 | 52,854 um2 (missed, see known issues) | `make synth` |
-| worst setup slack at the slow corner, before placement | at least 222 ps | +313 ps | `make synth` |
+| standard-cell area, macros excluded | under 50,000 um2 | 53,402 um2 (missed, see known issues) | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | +406 ps | `make synth` |
+| paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.8% after 13 listed exclusions, 94 of 94 cover points hit | `make coverage` |
-| mutants killed | every one, at most 2 waived | 27 of 30 killed, 2 waived (M26, M37), 1 open (M35, known issue) | `make mutants` |
+| mutants killed | every one, at most 2 waived | 28 of 30 killed, 2 waived (M26, M37) | `make mutants` |
 
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
