@@ -102,7 +102,7 @@ are needed; `.ci/run` installs the Python package.
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
-| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.8% after 13 listed exclusions, 94 of 94 cover points hit | `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.9% after 9 listed exclusions, 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 28 of 30 killed, 2 waived (M26, M37) | `make mutants` |
 
 Both busy figures are measured by the testbench from the doorbell to the
