@@ -9,6 +9,21 @@ proc say { line } {
   puts $line
 }
 
+# AREA AND SLACK OF THE FLAT NETLIST
+set area ""
+set stat [open $::env(REPORTS_DIR)/synth_stat.txt r]
+while { [gets $stat line] >= 0 } {
+  regexp {Chip area for module '\\rpa_top': ([0-9.]+)} $line -> area
+}
+close $stat
+if { $area == "" } {
+  say "  no chip area of rpa_top in synth_stat.txt"
+  close $summary
+  exit 1
+}
+say [format "Flat netlist: standard-cell area %.0f um2, worst setup slack %.0f ps at corner WC" \
+  $area [sta::worst_slack -max]]
+
 # OUTPUT PINS OF THE COMPUTE-SIDE DESCRIPTOR STORE
 set pins {}
 foreach inst [get_cells -filter "ref_name =~ fakeregfile*"] {
