@@ -531,6 +531,8 @@ def main():
                         help="later draw of this many further rows, half control")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--output", type=Path, default=TABLE)
+    parser.add_argument("--files", nargs="+", default=None,
+                        help="draw only from these RTL files, for a later draw over changed files")
     parser.add_argument("--list", action="store_true", help="print the candidate pool only")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows whose line is gone and follow lines that moved")
@@ -540,6 +542,11 @@ def main():
         return prune(args.output)
 
     pool = candidates(ROOT / "rtl" / "rpa.f")
+    if args.files:
+        unknown = set(args.files) - {row["file"] for row in pool}
+        if unknown:
+            sys.exit(f"no candidate line in {', '.join(sorted(unknown))}")
+        pool = [row for row in pool if row["file"] in args.files]
     if args.list:
         for row in pool:
             print("\t".join(str(row[c]) for c in ("unit", "class", "file", "line", "old", "new")))
@@ -565,7 +572,8 @@ def main():
         sys.exit(f"pool too small for {count} rows")
 
     first = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    header.append(f"# draw {number}: seed \"{seed}\", {len(fresh)} rows from M{first:02d}")
+    scope = f", files {' '.join(sorted(args.files))}" if args.files else ""
+    header.append(f"# draw {number}: seed \"{seed}\", {len(fresh)} rows from M{first:02d}{scope}")
     for n, row in enumerate(fresh, start=first):
         rows.append(dict(row, id=f"M{n:02d}", status=""))
     with open(args.output, "w") as table:
