@@ -17,8 +17,11 @@ module fakeregfile_128x64 (
     if (wen_in) memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end
 
+  // Return noise in every cycle that does not follow a read, so that a unit
+  // relying on held read data fails in simulation.
   always_ff @(posedge rclk) begin
     if (ren_in) rdata_out <= memory[raddr_in];
+    else rdata_out <= {$urandom(), $urandom()};
   end
 
 endmodule
