@@ -93,9 +93,27 @@ module rpa_ram_1r1w #(
     if (we) memory[waddr] <= (memory[waddr] & ~wmask) | (wdata & wmask);
   end
 
+`ifdef SYNTHESIS
   always_ff @(posedge clk) begin
     if (re) rdata <= memory[raddr];
   end
+`else
+  // IDLE READ NOISE
+  // Read data is noise in every cycle that does not follow a read, as in the
+  // macro models. Yosys defines SYNTHESIS and keeps the plain registered read.
+  localparam int unsigned NoiseWords = (Width + 31) / 32;
+
+  function automatic logic [Width-1:0] noise();
+    logic [Width-1:0] bits = '0;
+    for (int word = 0; word < NoiseWords; word++) bits = Width'({bits, $urandom()});
+    return bits;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (re) rdata <= memory[raddr];
+    else rdata <= noise();
+  end
+`endif
 `endif
 
 endmodule
