@@ -1,3 +1,10 @@
+# RAM VIEW
+# RAM_VIEW=macros builds the top-level and unit testbenches on the macro
+# tiles with the register-file models instead of the behavioural array.
+ifeq ($(RAM_VIEW),macros)
+VERILATOR_SIM_FLAGS += -DRPA_MACROS -F rtl/rpa_macros.f
+endif
+
 TB_BUILD := $(BUILD)/tb
 TB_BIN   := $(TB_BUILD)/obj/Vrpa_tb_top
 TB_RTL_F ?= $(SIM_F)
