@@ -43,15 +43,18 @@ module rpa_ram_1r1w #(
     assign read_row    = raddr[AddrWidth-1:MacroAddrWidth];
     assign macro_waddr = waddr[MacroAddrWidth-1:0];
     assign macro_raddr = raddr[MacroAddrWidth-1:0];
+
+    always_ff @(posedge clk) begin
+      if (re) read_row_q <= read_row;
+    end
   end else begin : g_row_single
+    // A single row has no row register. Its one-bit select would start at a
+    // random value and pick a row that does not exist until the first read.
     assign write_row   = '0;
     assign read_row    = '0;
+    assign read_row_q  = '0;
     assign macro_waddr = MacroAddrWidth'(waddr);
     assign macro_raddr = MacroAddrWidth'(raddr);
-  end
-
-  always_ff @(posedge clk) begin
-    if (re) read_row_q <= read_row;
   end
 
   for (genvar row = 0; row < Rows; row++) begin : g_rows
