@@ -132,6 +132,7 @@ module rpa_cmd_frontend
   read_fields_t    read_fields;
   compute_fields_t compute_fields;
   logic            read_fetch;
+  logic            read_offer;
   logic            compute_fetch;
   tag_t            read_ptr;
   tag_t            compute_ptr;
@@ -165,8 +166,8 @@ module rpa_cmd_frontend
           part_count: staged.part_count
       };
 
-  // The array enables are gated with rst_n because state is random during the
-  // first reset cycle.
+  // Enables are gated with rst_n because state is random in the first reset cycle. The read
+  // store is read again in every offer cycle, because its output is valid only after a read.
   rpa_ram_1r1w #(
       .Depth     (QueueDepth),
       .Width     (ReadFieldsWidth),
@@ -177,7 +178,7 @@ module rpa_cmd_frontend
       .waddr(tail),
       .wdata(staged_read),
       .wmask('1),
-      .re   (read_fetch && rst_n),
+      .re   ((read_fetch || read_offer) && rst_n),
       .raddr(read_ptr),
       .rdata(read_fields)
   );
@@ -199,7 +200,6 @@ module rpa_cmd_frontend
 
   // READ-SIDE DISPATCH
   logic [CountWidth-1:0] read_backlog;  // doorbelled, not yet passed by read_ptr
-  logic                  read_offer;
   logic                  read_ready;
   logic                  read_skip;
   logic                  read_taken;
