@@ -104,17 +104,34 @@ module rpa_ram_1r1w #(
   // IDLE READ NOISE
   // Read data is noise in every cycle that does not follow a read, as in the
   // macro models. Yosys defines SYNTHESIS and keeps the plain registered read.
-  localparam int unsigned NoiseWords = (Width + 31) / 32;
+  // The generator is private and starts from the random initial value of its
+  // state in Verilator, because $urandom would shift the random sequence of
+  // the testbench.
+  localparam int unsigned NoiseWords = (Width + 63) / 64;
+  localparam logic [63:0] Golden = 64'h9E37_79B9_7F4A_7C15;
 
-  function automatic logic [Width-1:0] noise();
+  logic [63:0] noise_state;
+
+  function automatic logic [63:0] mix(logic [63:0] value);
+    logic [63:0] bits = value;
+    bits = (bits ^ (bits >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    bits = (bits ^ (bits >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return bits ^ (bits >> 31);
+  endfunction
+
+  function automatic logic [Width-1:0] noise(logic [63:0] state);
     logic [Width-1:0] bits = '0;
-    for (int word = 0; word < NoiseWords; word++) bits = Width'({bits, $urandom()});
+    for (int word = 0; word < NoiseWords; word++) bits = Width'({bits, mix(state + 64'(word) * Golden)});
     return bits;
   endfunction
 
   always_ff @(posedge clk) begin
+    noise_state <= noise_state + 64'(NoiseWords) * Golden;
+  end
+
+  always_ff @(posedge clk) begin
     if (re) rdata <= memory[raddr];
-    else rdata <= noise();
+    else rdata <= noise(noise_state);
   end
 `endif
 `endif
