@@ -43,15 +43,18 @@ module rpa_ram_1r1w #(
     assign read_row    = raddr[AddrWidth-1:MacroAddrWidth];
     assign macro_waddr = waddr[MacroAddrWidth-1:0];
     assign macro_raddr = raddr[MacroAddrWidth-1:0];
+
+    always_ff @(posedge clk) begin
+      if (re) read_row_q <= read_row;
+    end
   end else begin : g_row_single
+    // A single row has no row register. Its one-bit select would start at a
+    // random value and pick a row that does not exist until the first read.
     assign write_row   = '0;
     assign read_row    = '0;
+    assign read_row_q  = '0;
     assign macro_waddr = MacroAddrWidth'(waddr);
     assign macro_raddr = MacroAddrWidth'(raddr);
-  end
-
-  always_ff @(posedge clk) begin
-    if (re) read_row_q <= read_row;
   end
 
   for (genvar row = 0; row < Rows; row++) begin : g_rows
@@ -93,9 +96,44 @@ module rpa_ram_1r1w #(
     if (we) memory[waddr] <= (memory[waddr] & ~wmask) | (wdata & wmask);
   end
 
+`ifdef SYNTHESIS
   always_ff @(posedge clk) begin
     if (re) rdata <= memory[raddr];
   end
+`else
+  // IDLE READ NOISE
+  // Read data is noise in every cycle that does not follow a read, as in the
+  // macro models. Yosys defines SYNTHESIS and keeps the plain registered read.
+  // The generator is private and starts from the random initial value of its
+  // state in Verilator, because $urandom would shift the random sequence of
+  // the testbench.
+  localparam int unsigned NoiseWords = (Width + 63) / 64;
+  localparam logic [63:0] Golden = 64'h9E37_79B9_7F4A_7C15;
+
+  logic [63:0] noise_state;
+
+  function automatic logic [63:0] mix(logic [63:0] value);
+    logic [63:0] bits = value;
+    bits = (bits ^ (bits >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    bits = (bits ^ (bits >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return bits ^ (bits >> 31);
+  endfunction
+
+  function automatic logic [Width-1:0] noise(logic [63:0] state);
+    logic [Width-1:0] bits = '0;
+    for (int word = 0; word < NoiseWords; word++) bits = Width'({bits, mix(state + 64'(word) * Golden)});
+    return bits;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    noise_state <= noise_state + 64'(NoiseWords) * Golden;
+  end
+
+  always_ff @(posedge clk) begin
+    if (re) rdata <= memory[raddr];
+    else rdata <= noise(noise_state);
+  end
+`endif
 `endif
 
 endmodule
