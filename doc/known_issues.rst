@@ -60,11 +60,11 @@ needs every feature and no known data corruption or hang.
        of every write). The issue stage, and the rule that a consumer issues
        its last read of a slot by the cycle after the page item handshake,
        are checked by simulation and bound assertions only.
-   * - RAM models hold their read data
-     - Both macro models and the behavioural array keep the read data while
-       the read enable is low. Every unit re-reads instead of relying on
-       this, but a unit that did rely on it would not be caught in
-       simulation.
+   * - Proofs read the RAM wrapper with a holding read port
+     - The reorder-buffer and staging-ring proofs read the RAM wrapper
+       through ``read_slang``, which defines ``SYNTHESIS``, so the proofs
+       see a read port that keeps its data while the read enable is low.
+       Reliance on held read data is caught by simulation only.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.

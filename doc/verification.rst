@@ -43,6 +43,31 @@ queue, because the specification speaks of the next job without exception.
 A block table of the job behind a descriptor error is therefore refused
 while the job ahead of the error still owes reads.
 
+RAM read data
+-------------
+
+The RAM models follow the registered read port of the register-file macros
+strictly. Read data is valid in the cycle after a read and pseudo-random in
+every other cycle, in both macro models and in the behavioural array. Each
+RAM instance has its own generator, started from the simulator's random
+initial value, so a run repeats for a given ``+verilator+seed+N`` and the
+testbench's own random sequence does not depend on RAM activity. Synthesis
+and ``make elab`` see the plain registered read, because the noise sits
+outside ``SYNTHESIS``.
+
+The bound RAM checker fails if the read data after an idle cycle equals the
+last read word ``ceil(64 / Width)`` times in a row (4 times for the narrowest
+RAM, 17 bits), so a model that holds its data fails every test that leaves a
+RAM idle after a read. Every testbench builds on either RAM view:
+``RAM_VIEW=macros`` uses the macro tiles and the register-file models, and
+the default is the behavioural array. ``make unit-test`` and ``make
+top-test`` pass on both views.
+
+The stricter models found one unit that relied on held data. The front end
+offered read jobs straight from the descriptor store output and read the
+store only once, and it now reads the store again in every cycle of an
+offer. ``unit-frontend`` fails on seed 1 without that fix.
+
 Unit testbenches
 ----------------
 
