@@ -211,13 +211,32 @@ row sits in a 2,048-bit register while the rows stream past, and the next
 head's row is loaded into a second register in four reads (two at BF16 with
 d = 64) and copied over when the head's first row reaches the multiply
 stage, so a head change is free from 5 attended rows at FP8 and from 3 at
-BF16. The exponent maximum is searched from exponent sums over two stages
-while only the key row travels with them, and the lanes multiply, align
-and start the carry-save tree in the third. The two reads of a BF16 row at
-d = 128 share one maximum. The K page item is taken from registered copies
-one cycle after it appears, which costs one cycle a page (129 cycles a page
-at FP8, d = 128, G = 8). The unit retires the K page item with the read of
-the last row of the last pass.
+BF16. The query register holds BF16 elements in lane order: at FP8 lane l
+takes element l, and at BF16 lane pair p takes elements p and 64 + p. A row
+then passes six stages from its staging read to its raw score:
+
+- Stage 1 forms the exponent sum of every lane from the key row and the
+  query exponent fields, and registers the maximum of each group of four
+  lanes beside the raw key row. The search reads only the exponent field
+  and a zero-fraction flag of each query element, from the next head's
+  register until the copy.
+- Stage 2 finishes the maximum (Emax) and registers it once per 16-lane
+  block beside a second copy of the key row. The first read of a BF16 row
+  at d = 128 waits here one cycle longer, so that both reads use the
+  maximum of the pair.
+- Stage 3 is the lanes. They decode key and query, multiply, align each
+  product to Emax and compress each half of the array to four carry-save
+  rows, which are registered with the count of negative lanes.
+- Stage 4 adds the correction row, joins the halves (and the two reads of
+  a long row) and forms the exact sum.
+- N1 takes the magnitude of the sum and normalizes it, and N2 aligns
+  subnormals, rounds once to FP32 and registers the raw score for the
+  scale multiplier.
+
+The K page item is taken from registered copies one cycle after it
+appears, which costs one cycle a page (129 cycles a page at FP8, d = 128,
+G = 8). The unit retires the K page item with the read of the last row of
+the last pass.
 
 The softmax works by head pair. Its score page buffer is one 128 x 64
 macro, double-buffered by page, whose word holds heads 2p and 2p + 1 of one
