@@ -216,14 +216,16 @@ takes element l, and at BF16 lane pair p takes elements p and 64 + p. A row
 then passes six stages from its staging read to its raw score:
 
 - Stage 1 forms the exponent sum of every lane from the key row and the
-  query exponent fields, and registers the maximum of each group of four
-  lanes beside the raw key row. The search reads only the exponent field
-  and a zero-fraction flag of each query element, from the next head's
-  register until the copy.
+  query exponent fields, and registers the maximum of each lane pair
+  beside the raw key row. The search reads only the exponent field and a
+  zero-fraction flag of each query element, from the next head's register
+  until the copy.
 - Stage 2 finishes the maximum (Emax) and registers it once per 16-lane
-  block beside a second copy of the key row. The first read of a BF16 row
-  at d = 128 waits here one cycle longer, so that both reads use the
-  maximum of the pair.
+  block beside a second copy of the key row. A BF16 row at d = 128 is two
+  reads, and in each read only one lane of a pair carries an element. The
+  second read puts the pair maxima of the first into its free lanes, so its
+  search gives the maximum of both reads. The first read waits here one
+  cycle longer to use it.
 - Stage 3 is the lanes. They decode key and query, multiply, align each
   product to Emax and compress each half of the array to four carry-save
   rows, which are registered with the count of negative lanes.
