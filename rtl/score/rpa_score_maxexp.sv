@@ -26,16 +26,28 @@ module rpa_score_maxexp
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfPairs = NumPairs / NumHalves;
   localparam int unsigned GroupLanes = 4;
-  localparam int unsigned GroupLevels = $clog2(GroupLanes);
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
-  localparam int unsigned HalfLevels = $clog2(HalfGroups);
   localparam int unsigned FieldWidth = 8;
 
   typedef logic [SumExpWidth-1:0] sum_exp_t;
 
+  typedef sum_exp_t leaves_t[HalfGroups];
+
   function automatic sum_exp_t exp_max(input sum_exp_t a, input sum_exp_t b);
     return (a > b) ? a : b;
+  endfunction
+
+  // Balanced maximum of the first count leaves, count a power of two.
+  function automatic sum_exp_t tree_max(input leaves_t leaves, input int unsigned count);
+    leaves_t level;
+    level = leaves;
+    for (int unsigned span = count; span > 1; span = span / 2) begin
+      for (int unsigned node = 0; node < span / 2; node++) begin
+        level[node] = exp_max(level[2*node], level[2*node+1]);
+      end
+    end
+    return level[0];
   endfunction
 
   // LANE ORDER
@@ -152,20 +164,13 @@ module rpa_score_maxexp
   sum_exp_t group_max_q[NumGroups];
 
   always_comb begin
-    sum_exp_t level_max[GroupLevels+1][GroupLanes];
+    leaves_t leaves;
     for (int group = 0; group < int'(NumGroups); group++) begin
+      leaves = '{default: '0};
       for (int lane = 0; lane < int'(GroupLanes); lane++) begin
-        level_max[0][lane] = lane_sum[group*GroupLanes+lane];
+        leaves[lane] = lane_sum[group*GroupLanes+lane];
       end
-      for (int level = 0; level < int'(GroupLevels); level++) begin
-        for (int node = 0; node < int'(GroupLanes >> (level + 1)); node++) begin
-          level_max[level+1][node] = exp_max(level_max[level][2*node], level_max[level][2*node+1]);
-        end
-        for (int node = int'(GroupLanes >> (level + 1)); node < int'(GroupLanes); node++) begin
-          level_max[level+1][node] = '0;
-        end
-      end
-      group_max_d[group] = level_max[GroupLevels][0];
+      group_max_d[group] = tree_max(leaves, GroupLanes);
     end
   end
 
@@ -176,20 +181,12 @@ module rpa_score_maxexp
 
   // STAGE 2: HALF AND WHOLE MAXIMA
   always_comb begin
-    sum_exp_t level_max[HalfLevels+1][HalfGroups];
+    leaves_t leaves;
     for (int half = 0; half < int'(NumHalves); half++) begin
       for (int group = 0; group < int'(HalfGroups); group++) begin
-        level_max[0][group] = group_max_q[half*HalfGroups+group];
+        leaves[group] = group_max_q[half*HalfGroups+group];
       end
-      for (int level = 0; level < int'(HalfLevels); level++) begin
-        for (int node = 0; node < int'(HalfGroups >> (level + 1)); node++) begin
-          level_max[level+1][node] = exp_max(level_max[level][2*node], level_max[level][2*node+1]);
-        end
-        for (int node = int'(HalfGroups >> (level + 1)); node < int'(HalfGroups); node++) begin
-          level_max[level+1][node] = '0;
-        end
-      end
-      half_max[half] = level_max[HalfLevels][0];
+      half_max[half] = tree_max(leaves, HalfGroups);
     end
   end
 
