@@ -2,9 +2,10 @@
 module rpa_score_array
   import rpa_pkg::*;
 #(
-    localparam int unsigned ElemWidth = 16,
-    localparam int unsigned QueryBits = NumLanes * ElemWidth,
-    localparam int unsigned NumHalves = 2
+    localparam int unsigned ElemWidth  = 16,
+    localparam int unsigned FieldWidth = 8,
+    localparam int unsigned QueryBits  = NumLanes * ElemWidth,
+    localparam int unsigned NumHalves  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,11 +21,12 @@ module rpa_score_array
     input logic [StageReadWidth-1:0] stage_rdata,
 
     // QUERY ROW REGISTERS
-    input  logic [  NumLanes-1:0][ElemWidth-2:0] query_exp,
-    input  logic [ QueryBits-1:0]                query_row,
-    output logic [NumLanes/2-1:0]                query_use_next,
-    output logic                                 query_copy,
-    output logic                                 query_load_block,
+    input  logic [  NumLanes-1:0][FieldWidth-1:0] query_field,
+    input  logic [  NumLanes-1:0]                 query_frac_zero,
+    input  logic [ QueryBits-1:0]                 query_row,
+    output logic [NumLanes/2-1:0]                 query_use_next,
+    output logic                                  query_copy,
+    output logic                                  query_load_block,
 
     // RAW SCORES
     output logic                  raw_valid,
@@ -204,15 +206,16 @@ module rpa_score_array
       .FlagLanes  (FlagLanes),
       .BlockLanes (BlockLanes)
   ) u_maxexp (
-      .clk        (clk),
-      .bf16       (bf16_1),
-      .token_swap (token_swap_1),
-      .second_half(second_half_1),
-      .stage_row  (stage_rdata),
-      .query_exp  (query_exp),
-      .key_row    (key_2),
-      .half_max   (half_max),
-      .whole_max  (whole_max)
+      .clk            (clk),
+      .bf16           (bf16_1),
+      .token_swap     (token_swap_1),
+      .second_half    (second_half_1),
+      .stage_row      (stage_rdata),
+      .query_field    (query_field),
+      .query_frac_zero(query_frac_zero),
+      .key_row        (key_2),
+      .half_max       (half_max),
+      .whole_max      (whole_max)
   );
 
   // A BF16 row with d = 128 needs the Emax of both of its reads. Its first

@@ -6,7 +6,7 @@ module rpa_score_maxexp
     parameter  int unsigned FlagLanes   = 4,
     parameter  int unsigned BlockLanes  = 16,
     localparam int unsigned ElemWidth   = 16,
-    localparam int unsigned QueryWidth  = ElemWidth - 1,
+    localparam int unsigned FieldWidth  = 8,
     localparam int unsigned RowBits     = StageReadWidth,
     localparam int unsigned NumHalves   = 2,
     localparam int unsigned FlagGroups  = NumLanes / FlagLanes,
@@ -17,7 +17,8 @@ module rpa_score_maxexp
     input logic [FlagGroups-1:0] token_swap,  // FP8 with d = 64: take the token of the other half
     input logic [NumBlocks-1:0] second_half,  // BF16 with d = 128: elements 64 to 127
     input logic [RowBits-1:0] stage_row,
-    input logic [NumLanes-1:0][QueryWidth-1:0] query_exp,  // query elements without sign
+    input logic [NumLanes-1:0][FieldWidth-1:0] query_field,
+    input logic [NumLanes-1:0] query_frac_zero,
     output logic [RowBits-1:0] key_row,  // lane order, one stage later
     output logic [NumHalves-1:0][SumExpWidth-1:0] half_max,  // second stage, combinational
     output logic [SumExpWidth-1:0] whole_max
@@ -28,7 +29,6 @@ module rpa_score_maxexp
   localparam int unsigned GroupLanes = 4;
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
-  localparam int unsigned FieldWidth = 8;
 
   typedef logic [SumExpWidth-1:0] sum_exp_t;
 
@@ -93,11 +93,6 @@ module rpa_score_maxexp
     for (genvar side = 0; side < 2; side++) begin : g_side
       localparam int unsigned Lane = 2 * pair + side;
 
-      logic query_sign;
-      logic [7:0] query_sig;
-      logic [FieldWidth-1:0] query_field;
-      logic query_nan;
-      logic query_inf;
       logic key_fp8_sign;
       logic [7:0] key_fp8_sig;
       logic [FieldWidth-1:0] key_fp8_field;
@@ -106,17 +101,9 @@ module rpa_score_maxexp
       logic carrier;
       logic key_live;
       logic query_live;
+      logic query_subnormal;
+      logic [FieldWidth-1:0] query_sum_field;
       logic [FieldWidth-1:0] key_field;
-
-      rpa_elem_decode u_query (
-          .fmt     (FMT_BF16),
-          .element ({1'b0, query_exp[Lane]}),
-          .sign    (query_sign),
-          .sig     (query_sig),
-          .field   (query_field),
-          .nan     (query_nan),
-          .infinite(query_inf)
-      );
 
       rpa_elem_decode u_key_fp8 (
           .fmt     (FMT_FP8),
@@ -129,7 +116,9 @@ module rpa_score_maxexp
       );
 
       assign carrier = (side == 1) == second_half[Lane/BlockLanes];
-      assign query_live = !query_nan && !query_inf && (query_sig != '0);
+      assign query_subnormal = (query_field[Lane] == '0);
+      assign query_live = (query_field[Lane] != '1) && !(query_subnormal && query_frac_zero[Lane]);
+      assign query_sum_field = query_subnormal ? FieldWidth'(1) : query_field[Lane];
 
       always_comb begin
         if (bf16[Lane/FlagLanes]) begin
@@ -142,12 +131,12 @@ module rpa_score_maxexp
       end
 
       assign lane_sum[Lane] = (query_live && key_live)
-          ? SumExpWidth'(query_field) + SumExpWidth'(key_field) : '0;
+          ? SumExpWidth'(query_sum_field) + SumExpWidth'(key_field) : '0;
 
       // Sign and infinity are decoded again beside the multiplier.
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_decode;
-      assign unused_decode = query_sign ^ key_fp8_sign ^ key_fp8_inf;
+      assign unused_decode = key_fp8_sign ^ key_fp8_inf;
       /* verilator lint_on UNUSEDSIGNAL */
     end
 

@@ -2,8 +2,9 @@
 module rpa_score_query
   import rpa_pkg::*;
 #(
-    localparam int unsigned ElemWidth = 16,
-    localparam int unsigned QueryBits = NumLanes * ElemWidth
+    localparam int unsigned ElemWidth  = 16,
+    localparam int unsigned FieldWidth = 8,
+    localparam int unsigned QueryBits  = NumLanes * ElemWidth
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -30,7 +31,8 @@ module rpa_score_query
     input logic [NumLanes/2-1:0] use_next,  // one copy per lane pair
     output logic next_ready,
     output head_t next_pass,
-    output logic [NumLanes-1:0][ElemWidth-2:0] query_exp,
+    output logic [NumLanes-1:0][FieldWidth-1:0] query_field,  // exponent field for the Emax search
+    output logic [NumLanes-1:0] query_frac_zero,
     output logic [QueryBits-1:0] query_row
 );
 
@@ -45,6 +47,7 @@ module rpa_score_query
   localparam int unsigned BeatCountWidth = WordSelWidth + 2;
   localparam int unsigned QuarterWidth = 2;
   localparam int unsigned HalfRowElems = NumLanes / 2;
+  localparam int unsigned FracWidth = ElemWidth - 1 - FieldWidth;
 
   typedef logic [BeatCountWidth-1:0] beat_count_t;
 
@@ -226,8 +229,12 @@ module rpa_score_query
       if (copy) current_row[position] <= next_row[position];
     end
 
-    assign query_exp[position] = use_next[position/2] ? next_row[position][ElemWidth-2:0]
-                                          : current_row[position][ElemWidth-2:0];
+    // The fraction is reduced to its zero flag before the select, which is all
+    // the Emax search needs of it.
+    assign query_field[position] = use_next[position/2] ? next_row[position][FracWidth+:FieldWidth]
+                                                        : current_row[position][FracWidth+:FieldWidth];
+    assign query_frac_zero[position] = use_next[position/2] ? (next_row[position][FracWidth-1:0] == '0)
+                                                            : (current_row[position][FracWidth-1:0] == '0);
     assign query_row[ElemWidth*position+:ElemWidth] = current_row[position];
   end
 

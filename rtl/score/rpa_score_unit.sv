@@ -14,6 +14,7 @@ module rpa_score_unit
 
   // PIPELINE AND OUTPUT SIZES
   localparam int unsigned ElemWidth = 16;
+  localparam int unsigned FieldWidth = 8;
   localparam int unsigned QueryBits = NumLanes * ElemWidth;
   localparam int unsigned NumHalves = 2;
   localparam int unsigned OutDepth = 32;  // above the issue-to-output latency of 16 cycles
@@ -109,7 +110,8 @@ module rpa_score_unit
   logic [NumLanes/2-1:0] use_next;
   logic next_ready;
   head_t next_pass;
-  logic [NumLanes-1:0][ElemWidth-2:0] query_exp;
+  logic [NumLanes-1:0][FieldWidth-1:0] query_field;
+  logic [NumLanes-1:0] query_frac_zero;
   logic [QueryBits-1:0] query_row;
 
   rpa_score_query u_query (
@@ -134,7 +136,8 @@ module rpa_score_unit
       .use_next       (use_next),
       .next_ready     (next_ready),
       .next_pass      (next_pass),
-      .query_exp      (query_exp),
+      .query_field    (query_field),
+      .query_frac_zero(query_frac_zero),
       .query_row      (query_row)
   );
 
@@ -235,7 +238,8 @@ module rpa_score_unit
       .issue_odd_token  (issue_odd_token),
       .issue_fresh      (issue_fresh),
       .stage_rdata      (key_stage.rdata),
-      .query_exp        (query_exp),
+      .query_field      (query_field),
+      .query_frac_zero  (query_frac_zero),
       .query_row        (query_row),
       .query_use_next   (use_next),
       .query_copy       (query_copy),
