@@ -208,20 +208,21 @@ module rpa_score_lanes
     assign lane_inf[2*pair+1] = !bf16[pair] && odd_inf;
 
     // ALIGNMENT
-    // The sign is applied before the shift: shifting the inverted product in
-    // with sign fill gives the inverted truncated product. A special lane, or a
-    // shift of the aligned width or more, leaves exactly zero.
+    // The product is shifted with zero fill and the sign applied after the
+    // shift, which equals the sign-filled shift of the inverted product and
+    // keeps the fill bits of the shifter constant. A special lane, or a shift
+    // of the aligned width or more, leaves exactly zero.
     for (genvar side = 0; side < 2; side++) begin : g_align
       localparam int unsigned Lane = 2 * pair + side;
 
-      logic [AmountWidth-1:0] amount;
-      logic signed [AlignedWidth:0] signed_window;
+      logic [ AmountWidth-1:0] amount;
+      logic [AlignedWidth-1:0] window;
       logic [AlignedWidth-1:0] aligned;
 
       assign amount = (special[side] || (distance[side][SumExpWidth:AmountWidth] != '0))
           ? '1 : distance[side][AmountWidth-1:0];
-      assign signed_window = {sign[side], prod[side] ^ {ProdWidth{sign[side]}}, {Frac{sign[side]}}};
-      assign aligned = AlignedWidth'(signed_window >>> amount);
+      assign window = {prod[side], Frac'(0)};
+      assign aligned = (window >> amount) ^ {AlignedWidth{sign[side]}};
       assign lane_sign[Lane] = sign[side];
       assign lane_row[Lane] = SumWidth'({!sign[side], aligned});
     end
