@@ -43,7 +43,7 @@ module rpa_score_array
   localparam int unsigned Frac = 8;
   localparam int unsigned HalfLanes = NumLanes / NumHalves;
   localparam int unsigned AlignedWidth = 24;
-  localparam int unsigned NormLatency = 4;
+  localparam int unsigned NormLatency = 2;
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned FlagLanes = 4;
   localparam int unsigned FlagGroups = NumLanes / FlagLanes;
@@ -370,7 +370,7 @@ module rpa_score_array
     emax_5    <= emax_d;
   end
 
-  // STAGES N1 TO N4: ROUNDING
+  // STAGES N1 AND N2: ROUNDING
   for (genvar half = 0; half < NumHalves; half++) begin : g_norm
     rpa_score_norm #(
         .SumWidth    (SumWidth),

@@ -1,4 +1,4 @@
-// Rounds one exact dot product S * 2^(Emax - F) to FP32 over four pipeline stages.
+// Rounds one exact dot product S * 2^(Emax - F) to FP32 over two pipeline stages.
 module rpa_score_norm
   import rpa_pkg::*;
 #(
@@ -43,40 +43,29 @@ module rpa_score_norm
     logic sign;
   } flags_t;
 
-  // STAGE N1: MAGNITUDE
+  // STAGE N1: MAGNITUDE AND LEADING-ZERO NORMALIZATION
+  // The magnitude is padded to SumWidth so that five halving steps find the leading one.
   flags_t flags_d;
   flags_t flags_1;
-  logic [MagWidth-1:0] mag_d;
-  logic [MagWidth-1:0] mag_1;
-  exp_t lsb_exp_d;
-  exp_t lsb_exp_1;
+  logic [MagWidth-1:0] magnitude;
+  exp_t lsb_exp;
+  logic [SumWidth-1:0] shifted[CountWidth+1];
+  logic [CountWidth-1:0] leading_zeros;
+  logic [MagWidth-1:0] normal_d;
+  logic [MagWidth-1:0] normal_1;
+  exp_t msb_exp_d;
+  exp_t msb_exp_1;
+  logic zero_d;
+  logic zero_1;
 
   assign flags_d.nan = nan || (pos_inf && neg_inf);
   assign flags_d.infinite = pos_inf || neg_inf;
   assign flags_d.infinite_sign = neg_inf;
   assign flags_d.sign = sum[SumWidth-1];
-  assign mag_d = MagWidth'(sum[SumWidth-1] ? -sum : sum);
-  assign lsb_exp_d = ExpWidth'($signed(emax)) - exp_t'(Frac);
+  assign magnitude = MagWidth'(sum[SumWidth-1] ? -sum : sum);
+  assign lsb_exp = ExpWidth'($signed(emax)) - exp_t'(Frac);
 
-  always_ff @(posedge clk) begin
-    flags_1   <= flags_d;
-    mag_1     <= mag_d;
-    lsb_exp_1 <= lsb_exp_d;
-  end
-
-  // STAGE N2: LEADING-ZERO NORMALIZATION
-  // The magnitude is padded to SumWidth so that five halving steps find the leading one.
-  logic [SumWidth-1:0] shifted[CountWidth+1];
-  logic [CountWidth-1:0] leading_zeros;
-  logic [MagWidth-1:0] normal_d;
-  logic [MagWidth-1:0] normal_2;
-  exp_t msb_exp_d;
-  exp_t msb_exp_2;
-  logic zero_d;
-  logic zero_2;
-  flags_t flags_2;
-
-  assign shifted[0] = {mag_1, 1'b0};
+  assign shifted[0] = {magnitude, 1'b0};
 
   for (genvar step = 0; step < CountWidth; step++) begin : g_lzc
     localparam int unsigned Span = 1 << (CountWidth - 1 - step);
@@ -85,84 +74,65 @@ module rpa_score_norm
   end
 
   assign normal_d = shifted[CountWidth][SumWidth-1-:MagWidth];
-  assign msb_exp_d = lsb_exp_1 + exp_t'(MagWidth - 1) - exp_t'(leading_zeros);
-  assign zero_d = (mag_1 == '0);
+  assign msb_exp_d = lsb_exp + exp_t'(MagWidth - 1) - exp_t'(leading_zeros);
+  assign zero_d = (magnitude == '0);
 
   always_ff @(posedge clk) begin
-    normal_2  <= normal_d;
-    msb_exp_2 <= msb_exp_d;
-    zero_2    <= zero_d;
-    flags_2   <= flags_1;
+    flags_1   <= flags_d;
+    normal_1  <= normal_d;
+    msb_exp_1 <= msb_exp_d;
+    zero_1    <= zero_d;
   end
 
-  // STAGE N3: SUBNORMAL ALIGNMENT
+  // STAGE N2: SUBNORMAL ALIGNMENT, ROUNDING AND PACKING
   exp_t deficit;
   logic [DenormShiftWidth-1:0] denorm_shift;
   logic [KeptWidth-1:0] wide;  // hidden-bit position dropped, the field carries it
-  logic [FracBits-1:0] kept_d;
-  logic [FracBits-1:0] kept_3;
-  logic guard_d;
-  logic guard_3;
-  logic sticky_d;
-  logic sticky_3;
-  logic [FieldBits-1:0] field_d;
-  logic [FieldBits-1:0] field_3;
-  logic overflow_d;
-  logic overflow_3;
-  logic zero_3;
-  flags_t flags_3;
+  logic [FracBits-1:0] kept;
+  logic guard;
+  logic sticky;
+  logic [FieldBits-1:0] field;
+  logic overflow;
+  logic round_up;
+  logic [FieldBits+FracBits-1:0] packed_magnitude;
+  fp32_t result_d;
 
-  assign deficit = exp_t'(MinNormalExp) - msb_exp_2;
+  assign deficit = exp_t'(MinNormalExp) - msb_exp_1;
 
   always_comb begin
     if (deficit > 0) begin
       denorm_shift = (deficit >= exp_t'(MaxDenormShift)) ? DenormShiftWidth'(MaxDenormShift)
                                                           : DenormShiftWidth'(deficit);
-      field_d = '0;
-      overflow_d = 1'b0;
+      field = '0;
+      overflow = 1'b0;
     end else begin
       denorm_shift = '0;
-      field_d = FieldBits'(msb_exp_2 + exp_t'(Bias));
-      overflow_d = (msb_exp_2 >= exp_t'(MaxField - Bias));
+      field = FieldBits'(msb_exp_1 + exp_t'(Bias));
+      overflow = (msb_exp_1 >= exp_t'(MaxField - Bias));
     end
   end
 
-  assign wide = KeptWidth'({normal_2, MaxDenormShift'(0)} >> denorm_shift);
-  assign kept_d = wide[KeptWidth-1-:FracBits];
-  assign guard_d = wide[StickyWidth];
-  assign sticky_d = |wide[StickyWidth-1:0];
+  assign wide = KeptWidth'({normal_1, MaxDenormShift'(0)} >> denorm_shift);
+  assign kept = wide[KeptWidth-1-:FracBits];
+  assign guard = wide[StickyWidth];
+  assign sticky = |wide[StickyWidth-1:0];
 
-  always_ff @(posedge clk) begin
-    kept_3     <= kept_d;
-    guard_3    <= guard_d;
-    sticky_3   <= sticky_d;
-    field_3    <= field_d;
-    overflow_3 <= overflow_d;
-    zero_3     <= zero_2;
-    flags_3    <= flags_2;
-  end
-
-  // STAGE N4: ROUND AND PACK
   // The increment may carry into the exponent field. That covers the step from
   // the largest subnormal to 2^-126 and the overflow from 254 to infinity.
-  logic round_up;
-  logic [FieldBits+FracBits-1:0] packed_magnitude;
-  fp32_t result_d;
-
-  assign round_up = guard_3 && (sticky_3 || kept_3[0]);
-  assign packed_magnitude = {field_3, kept_3} + (FieldBits + FracBits)'(round_up);
+  assign round_up = guard && (sticky || kept[0]);
+  assign packed_magnitude = {field, kept} + (FieldBits + FracBits)'(round_up);
 
   always_comb begin
-    if (flags_3.nan) begin
+    if (flags_1.nan) begin
       result_d = Fp32QuietNan;
-    end else if (flags_3.infinite) begin
-      result_d = {flags_3.infinite_sign, Fp32PosInf[30:0]};
-    end else if (zero_3) begin
+    end else if (flags_1.infinite) begin
+      result_d = {flags_1.infinite_sign, Fp32PosInf[30:0]};
+    end else if (zero_1) begin
       result_d = Fp32PosZero;
-    end else if (overflow_3) begin
-      result_d = {flags_3.sign, Fp32PosInf[30:0]};
+    end else if (overflow) begin
+      result_d = {flags_1.sign, Fp32PosInf[30:0]};
     end else begin
-      result_d = {flags_3.sign, packed_magnitude};
+      result_d = {flags_1.sign, packed_magnitude};
     end
   end
 

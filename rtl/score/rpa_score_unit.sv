@@ -17,7 +17,7 @@ module rpa_score_unit
   localparam int unsigned FieldWidth = 8;
   localparam int unsigned QueryBits = NumLanes * ElemWidth;
   localparam int unsigned NumHalves = 2;
-  localparam int unsigned OutDepth = 32;  // above the issue-to-output latency of 16 cycles
+  localparam int unsigned OutDepth = 32;  // above the issue-to-output latency of 14 cycles
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   typedef enum logic [1:0] {
