@@ -41,7 +41,6 @@ module rpa_score_array
   localparam int unsigned CountWidth = 7;
   localparam int unsigned LaneExpWidth = 10;
   localparam int unsigned Frac = 8;
-  localparam int unsigned HalfLanes = NumLanes / NumHalves;
   localparam int unsigned AlignedWidth = 24;
   localparam int unsigned NormLatency = 2;
   localparam int unsigned NumPairs = NumLanes / 2;
@@ -56,7 +55,6 @@ module rpa_score_array
   // sum less 268 for BF16 keys or 148 for FP8 keys.
   localparam logic [LaneExpWidth-1:0] Bf16SumBias = LaneExpWidth'(268);
   localparam logic [LaneExpWidth-1:0] Fp8SumBias = LaneExpWidth'(148);
-  localparam logic [SumWidth-1:0] HalfOffset = SumWidth'(HalfLanes) << AlignedWidth;
 
   typedef logic [SumExpWidth-1:0] sum_exp_t;
 
@@ -289,8 +287,9 @@ module rpa_score_array
   );
 
   // STAGE 4: HALF SUMS, JOIN AND CARRY-PROPAGATE
-  // Each lane row carries 2^24 beside its value, and the correction row adds
-  // the count of negative lanes and removes 64 * 2^24 per half.
+  // A negative lane enters as its inverted truncated product without the sign
+  // bit, which is its value plus 2^24 - 1. For n negative lanes the correction
+  // row adds n - n * 2^24, whose two parts do not overlap.
   logic [NumHalves-1:0][1:0][SumWidth-1:0] half_pair;
   logic [4:0][SumWidth-1:0] join_rows;
   logic [1:0][SumWidth-1:0] join_pair;
@@ -316,8 +315,10 @@ module rpa_score_array
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
     logic [TreeRows:0][SumWidth-1:0] rows;
+    logic [SumWidth-1:0] correction;
 
-    assign rows = {SumWidth'(negatives[half]) - HalfOffset, tree_rows[half]};
+    assign correction = SumWidth'(negatives[half]) - (SumWidth'(negatives[half]) << AlignedWidth);
+    assign rows = {correction, tree_rows[half]};
 
     rpa_csa_tree #(
         .Rows   (TreeRows + 1),

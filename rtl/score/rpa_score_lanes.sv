@@ -224,7 +224,7 @@ module rpa_score_lanes
       assign window = {prod[side], Frac'(0)};
       assign aligned = (window >> amount) ^ {AlignedWidth{sign[side]}};
       assign lane_sign[Lane] = sign[side];
-      assign lane_row[Lane] = SumWidth'({!sign[side], aligned});
+      assign lane_row[Lane] = SumWidth'(aligned);
     end
 
     /* verilator lint_off UNUSEDSIGNAL */
