@@ -192,8 +192,6 @@ module rpa_score_array
   logic [StageReadWidth-1:0] key_3;
   sum_exp_t [NumHalves-1:0] half_max;
   sum_exp_t whole_max;
-  sum_exp_t whole_x;
-  sum_exp_t pair_max;
   sum_exp_t [NumHalves-1:0] emax_next;
   logic emax_load;
   sum_exp_t [NumBlocks-1:0] emax_3;
@@ -217,18 +215,10 @@ module rpa_score_array
   );
 
   // A BF16 row with d = 128 needs the Emax of both of its reads. Its first
-  // read waits one extra stage, and the Emax of the pair is formed when the
-  // second read leaves stage 2. The three comparisons of the pair maximum sit
-  // side by side to keep stage 2 at five comparison levels.
+  // read waits one extra stage, and the search of the second read already
+  // covers the first.
   always_comb begin
-    if ((whole_x > half_max[0]) && (whole_x > half_max[1])) begin
-      pair_max = whole_x;
-    end else begin
-      pair_max = whole_max;
-    end
-    if (long_row) begin
-      emax_next = {2{pair_max}};
-    end else if (split[2]) begin
+    if (split[2]) begin
       emax_next = half_max;
     end else begin
       emax_next = {2{whole_max}};
@@ -238,9 +228,8 @@ module rpa_score_array
   assign emax_load = !long_row || info_2.second_half;
 
   always_ff @(posedge clk) begin
-    key_x   <= key_2;
-    whole_x <= whole_max;
-    emax_4  <= {emax_3[HalfBlocks], emax_3[0]};
+    key_x  <= key_2;
+    emax_4 <= {emax_3[HalfBlocks], emax_3[0]};
   end
 
   // Emax and the key row select have one copy per block or lane group.

@@ -26,7 +26,7 @@ module rpa_score_maxexp
 
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfPairs = NumPairs / NumHalves;
-  localparam int unsigned GroupLanes = 4;
+  localparam int unsigned GroupLanes = 2;
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
 
@@ -69,6 +69,8 @@ module rpa_score_maxexp
   // BF16 keys one lane of a pair carries the pair: the even lane for elements
   // 0 to 63 and the odd lane for elements 64 to 127, matching the query layout.
   sum_exp_t lane_sum[NumLanes];
+  sum_exp_t group_max_d[NumGroups];
+  sum_exp_t group_max_q[NumGroups];
 
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
     logic [ElemWidth-1:0] key_bits;
@@ -102,6 +104,7 @@ module rpa_score_maxexp
       logic key_live;
       logic query_live;
       logic query_subnormal;
+      logic merge_first;
       logic [FieldWidth-1:0] query_sum_field;
       logic [FieldWidth-1:0] key_field;
 
@@ -130,8 +133,20 @@ module rpa_score_maxexp
         end
       end
 
-      assign lane_sum[Lane] = (query_live && key_live)
-          ? SumExpWidth'(query_sum_field) + SumExpWidth'(key_field) : '0;
+      // The second read of a BF16 row with d = 128 carries nothing in its even
+      // lanes, and they take the pair maxima of the first read instead. The
+      // search then finds the maximum of both reads without a further level.
+      assign merge_first = (side == 0) && second_half[Lane/BlockLanes];
+
+      always_comb begin
+        if (query_live && key_live) begin
+          lane_sum[Lane] = SumExpWidth'(query_sum_field) + SumExpWidth'(key_field);
+        end else if (merge_first) begin
+          lane_sum[Lane] = group_max_q[Lane/GroupLanes];
+        end else begin
+          lane_sum[Lane] = '0;
+        end
+      end
 
       // Sign and infinity are decoded again beside the multiplier.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -146,12 +161,9 @@ module rpa_score_maxexp
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // STAGE 1: MAXIMUM OF EACH GROUP OF FOUR LANES
-  // The key row arrives late in the cycle, so stage 1 takes two comparison
-  // levels and stage 2 the other five.
-  sum_exp_t group_max_d[NumGroups];
-  sum_exp_t group_max_q[NumGroups];
-
+  // STAGE 1: MAXIMUM OF EACH LANE PAIR
+  // The key row arrives late in the cycle, so stage 1 takes one comparison
+  // level and stage 2 the other six.
   always_comb begin
     leaves_t leaves;
     for (int group = 0; group < int'(NumGroups); group++) begin
