@@ -2,9 +2,10 @@
 module rpa_score_array
   import rpa_pkg::*;
 #(
-    localparam int unsigned ElemWidth = 16,
-    localparam int unsigned QueryBits = NumLanes * ElemWidth,
-    localparam int unsigned NumHalves = 2
+    localparam int unsigned ElemWidth  = 16,
+    localparam int unsigned FieldWidth = 8,
+    localparam int unsigned QueryBits  = NumLanes * ElemWidth,
+    localparam int unsigned NumHalves  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,11 +21,12 @@ module rpa_score_array
     input logic [StageReadWidth-1:0] stage_rdata,
 
     // QUERY ROW REGISTERS
-    input  logic [  NumLanes-1:0][ElemWidth-2:0] query_exp,
-    input  logic [ QueryBits-1:0]                query_row,
-    output logic [NumLanes/2-1:0]                query_use_next,
-    output logic                                 query_copy,
-    output logic                                 query_load_block,
+    input  logic [  NumLanes-1:0][FieldWidth-1:0] query_field,
+    input  logic [  NumLanes-1:0]                 query_frac_zero,
+    input  logic [ QueryBits-1:0]                 query_row,
+    output logic [NumLanes/2-1:0]                 query_use_next,
+    output logic                                  query_copy,
+    output logic                                  query_load_block,
 
     // RAW SCORES
     output logic                  raw_valid,
@@ -35,13 +37,12 @@ module rpa_score_array
   // ARRAY SIZES
   localparam int unsigned SumExpWidth = 9;
   localparam int unsigned SumWidth = 32;
-  localparam int unsigned TreeRows = 10;
+  localparam int unsigned TreeRows = 4;
   localparam int unsigned CountWidth = 7;
   localparam int unsigned LaneExpWidth = 10;
   localparam int unsigned Frac = 8;
-  localparam int unsigned HalfLanes = NumLanes / NumHalves;
   localparam int unsigned AlignedWidth = 24;
-  localparam int unsigned NormLatency = 4;
+  localparam int unsigned NormLatency = 2;
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned FlagLanes = 4;
   localparam int unsigned FlagGroups = NumLanes / FlagLanes;
@@ -54,7 +55,6 @@ module rpa_score_array
   // sum less 268 for BF16 keys or 148 for FP8 keys.
   localparam logic [LaneExpWidth-1:0] Bf16SumBias = LaneExpWidth'(268);
   localparam logic [LaneExpWidth-1:0] Fp8SumBias = LaneExpWidth'(148);
-  localparam logic [SumWidth-1:0] HalfOffset = SumWidth'(HalfLanes) << AlignedWidth;
 
   typedef logic [SumExpWidth-1:0] sum_exp_t;
 
@@ -192,8 +192,6 @@ module rpa_score_array
   logic [StageReadWidth-1:0] key_3;
   sum_exp_t [NumHalves-1:0] half_max;
   sum_exp_t whole_max;
-  sum_exp_t whole_x;
-  sum_exp_t pair_max;
   sum_exp_t [NumHalves-1:0] emax_next;
   logic emax_load;
   sum_exp_t [NumBlocks-1:0] emax_3;
@@ -204,30 +202,23 @@ module rpa_score_array
       .FlagLanes  (FlagLanes),
       .BlockLanes (BlockLanes)
   ) u_maxexp (
-      .clk        (clk),
-      .bf16       (bf16_1),
-      .token_swap (token_swap_1),
-      .second_half(second_half_1),
-      .stage_row  (stage_rdata),
-      .query_exp  (query_exp),
-      .key_row    (key_2),
-      .half_max   (half_max),
-      .whole_max  (whole_max)
+      .clk            (clk),
+      .bf16           (bf16_1),
+      .token_swap     (token_swap_1),
+      .second_half    (second_half_1),
+      .stage_row      (stage_rdata),
+      .query_field    (query_field),
+      .query_frac_zero(query_frac_zero),
+      .key_row        (key_2),
+      .half_max       (half_max),
+      .whole_max      (whole_max)
   );
 
   // A BF16 row with d = 128 needs the Emax of both of its reads. Its first
-  // read waits one extra stage, and the Emax of the pair is formed when the
-  // second read leaves stage 2. The three comparisons of the pair maximum sit
-  // side by side to keep stage 2 at five comparison levels.
+  // read waits one extra stage, and the search of the second read already
+  // covers the first.
   always_comb begin
-    if ((whole_x > half_max[0]) && (whole_x > half_max[1])) begin
-      pair_max = whole_x;
-    end else begin
-      pair_max = whole_max;
-    end
-    if (long_row) begin
-      emax_next = {2{pair_max}};
-    end else if (split[2]) begin
+    if (split[2]) begin
       emax_next = half_max;
     end else begin
       emax_next = {2{whole_max}};
@@ -237,9 +228,8 @@ module rpa_score_array
   assign emax_load = !long_row || info_2.second_half;
 
   always_ff @(posedge clk) begin
-    key_x   <= key_2;
-    whole_x <= whole_max;
-    emax_4  <= {emax_3[HalfBlocks], emax_3[0]};
+    key_x  <= key_2;
+    emax_4 <= {emax_3[HalfBlocks], emax_3[0]};
   end
 
   // Emax and the key row select have one copy per block or lane group.
@@ -286,8 +276,9 @@ module rpa_score_array
   );
 
   // STAGE 4: HALF SUMS, JOIN AND CARRY-PROPAGATE
-  // Each lane row carries 2^24 beside its value, and the correction row adds
-  // the count of negative lanes and removes 64 * 2^24 per half.
+  // A negative lane enters as its inverted truncated product without the sign
+  // bit, which is its value plus 2^24 - 1. For n negative lanes the correction
+  // row adds n - n * 2^24, whose two parts do not overlap.
   logic [NumHalves-1:0][1:0][SumWidth-1:0] half_pair;
   logic [4:0][SumWidth-1:0] join_rows;
   logic [1:0][SumWidth-1:0] join_pair;
@@ -313,8 +304,10 @@ module rpa_score_array
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
     logic [TreeRows:0][SumWidth-1:0] rows;
+    logic [SumWidth-1:0] correction;
 
-    assign rows = {SumWidth'(negatives[half]) - HalfOffset, tree_rows[half]};
+    assign correction = SumWidth'(negatives[half]) - (SumWidth'(negatives[half]) << AlignedWidth);
+    assign rows = {correction, tree_rows[half]};
 
     rpa_csa_tree #(
         .Rows   (TreeRows + 1),
@@ -367,7 +360,7 @@ module rpa_score_array
     emax_5    <= emax_d;
   end
 
-  // STAGES N1 TO N4: ROUNDING
+  // STAGES N1 AND N2: ROUNDING
   for (genvar half = 0; half < NumHalves; half++) begin : g_norm
     rpa_score_norm #(
         .SumWidth    (SumWidth),

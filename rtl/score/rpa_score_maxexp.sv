@@ -6,7 +6,7 @@ module rpa_score_maxexp
     parameter  int unsigned FlagLanes   = 4,
     parameter  int unsigned BlockLanes  = 16,
     localparam int unsigned ElemWidth   = 16,
-    localparam int unsigned QueryWidth  = ElemWidth - 1,
+    localparam int unsigned FieldWidth  = 8,
     localparam int unsigned RowBits     = StageReadWidth,
     localparam int unsigned NumHalves   = 2,
     localparam int unsigned FlagGroups  = NumLanes / FlagLanes,
@@ -17,7 +17,8 @@ module rpa_score_maxexp
     input logic [FlagGroups-1:0] token_swap,  // FP8 with d = 64: take the token of the other half
     input logic [NumBlocks-1:0] second_half,  // BF16 with d = 128: elements 64 to 127
     input logic [RowBits-1:0] stage_row,
-    input logic [NumLanes-1:0][QueryWidth-1:0] query_exp,  // query elements without sign
+    input logic [NumLanes-1:0][FieldWidth-1:0] query_field,
+    input logic [NumLanes-1:0] query_frac_zero,
     output logic [RowBits-1:0] key_row,  // lane order, one stage later
     output logic [NumHalves-1:0][SumExpWidth-1:0] half_max,  // second stage, combinational
     output logic [SumExpWidth-1:0] whole_max
@@ -25,17 +26,28 @@ module rpa_score_maxexp
 
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfPairs = NumPairs / NumHalves;
-  localparam int unsigned GroupLanes = 4;
-  localparam int unsigned GroupLevels = $clog2(GroupLanes);
+  localparam int unsigned GroupLanes = 2;
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
-  localparam int unsigned HalfLevels = $clog2(HalfGroups);
-  localparam int unsigned FieldWidth = 8;
 
   typedef logic [SumExpWidth-1:0] sum_exp_t;
 
+  typedef sum_exp_t leaves_t[HalfGroups];
+
   function automatic sum_exp_t exp_max(input sum_exp_t a, input sum_exp_t b);
     return (a > b) ? a : b;
+  endfunction
+
+  // Balanced maximum of the first count leaves, count a power of two.
+  function automatic sum_exp_t tree_max(input leaves_t leaves, input int unsigned count);
+    leaves_t level;
+    level = leaves;
+    for (int unsigned span = count; span > 1; span = span / 2) begin
+      for (int unsigned node = 0; node < span / 2; node++) begin
+        level[node] = exp_max(level[2*node], level[2*node+1]);
+      end
+    end
+    return level[0];
   endfunction
 
   // LANE ORDER
@@ -57,6 +69,8 @@ module rpa_score_maxexp
   // BF16 keys one lane of a pair carries the pair: the even lane for elements
   // 0 to 63 and the odd lane for elements 64 to 127, matching the query layout.
   sum_exp_t lane_sum[NumLanes];
+  sum_exp_t group_max_d[NumGroups];
+  sum_exp_t group_max_q[NumGroups];
 
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
     logic [ElemWidth-1:0] key_bits;
@@ -81,11 +95,6 @@ module rpa_score_maxexp
     for (genvar side = 0; side < 2; side++) begin : g_side
       localparam int unsigned Lane = 2 * pair + side;
 
-      logic query_sign;
-      logic [7:0] query_sig;
-      logic [FieldWidth-1:0] query_field;
-      logic query_nan;
-      logic query_inf;
       logic key_fp8_sign;
       logic [7:0] key_fp8_sig;
       logic [FieldWidth-1:0] key_fp8_field;
@@ -94,17 +103,10 @@ module rpa_score_maxexp
       logic carrier;
       logic key_live;
       logic query_live;
+      logic query_subnormal;
+      logic merge_first;
+      logic [FieldWidth-1:0] query_sum_field;
       logic [FieldWidth-1:0] key_field;
-
-      rpa_elem_decode u_query (
-          .fmt     (FMT_BF16),
-          .element ({1'b0, query_exp[Lane]}),
-          .sign    (query_sign),
-          .sig     (query_sig),
-          .field   (query_field),
-          .nan     (query_nan),
-          .infinite(query_inf)
-      );
 
       rpa_elem_decode u_key_fp8 (
           .fmt     (FMT_FP8),
@@ -117,7 +119,9 @@ module rpa_score_maxexp
       );
 
       assign carrier = (side == 1) == second_half[Lane/BlockLanes];
-      assign query_live = !query_nan && !query_inf && (query_sig != '0);
+      assign query_subnormal = (query_field[Lane] == '0);
+      assign query_live = (query_field[Lane] != '1) && !(query_subnormal && query_frac_zero[Lane]);
+      assign query_sum_field = query_subnormal ? FieldWidth'(1) : query_field[Lane];
 
       always_comb begin
         if (bf16[Lane/FlagLanes]) begin
@@ -129,13 +133,25 @@ module rpa_score_maxexp
         end
       end
 
-      assign lane_sum[Lane] = (query_live && key_live)
-          ? SumExpWidth'(query_field) + SumExpWidth'(key_field) : '0;
+      // The second read of a BF16 row with d = 128 carries nothing in its even
+      // lanes, and they take the pair maxima of the first read instead. The
+      // search then finds the maximum of both reads without a further level.
+      assign merge_first = (side == 0) && second_half[Lane/BlockLanes];
+
+      always_comb begin
+        if (query_live && key_live) begin
+          lane_sum[Lane] = SumExpWidth'(query_sum_field) + SumExpWidth'(key_field);
+        end else if (merge_first) begin
+          lane_sum[Lane] = group_max_q[Lane/GroupLanes];
+        end else begin
+          lane_sum[Lane] = '0;
+        end
+      end
 
       // Sign and infinity are decoded again beside the multiplier.
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_decode;
-      assign unused_decode = query_sign ^ key_fp8_sign ^ key_fp8_inf;
+      assign unused_decode = key_fp8_sign ^ key_fp8_inf;
       /* verilator lint_on UNUSEDSIGNAL */
     end
 
@@ -145,27 +161,17 @@ module rpa_score_maxexp
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // STAGE 1: MAXIMUM OF EACH GROUP OF FOUR LANES
-  // The key row arrives late in the cycle, so stage 1 takes two comparison
-  // levels and stage 2 the other five.
-  sum_exp_t group_max_d[NumGroups];
-  sum_exp_t group_max_q[NumGroups];
-
+  // STAGE 1: MAXIMUM OF EACH LANE PAIR
+  // The key row arrives late in the cycle, so stage 1 takes one comparison
+  // level and stage 2 the other six.
   always_comb begin
-    sum_exp_t level_max[GroupLevels+1][GroupLanes];
+    leaves_t leaves;
     for (int group = 0; group < int'(NumGroups); group++) begin
+      leaves = '{default: '0};
       for (int lane = 0; lane < int'(GroupLanes); lane++) begin
-        level_max[0][lane] = lane_sum[group*GroupLanes+lane];
+        leaves[lane] = lane_sum[group*GroupLanes+lane];
       end
-      for (int level = 0; level < int'(GroupLevels); level++) begin
-        for (int node = 0; node < int'(GroupLanes >> (level + 1)); node++) begin
-          level_max[level+1][node] = exp_max(level_max[level][2*node], level_max[level][2*node+1]);
-        end
-        for (int node = int'(GroupLanes >> (level + 1)); node < int'(GroupLanes); node++) begin
-          level_max[level+1][node] = '0;
-        end
-      end
-      group_max_d[group] = level_max[GroupLevels][0];
+      group_max_d[group] = tree_max(leaves, GroupLanes);
     end
   end
 
@@ -176,20 +182,12 @@ module rpa_score_maxexp
 
   // STAGE 2: HALF AND WHOLE MAXIMA
   always_comb begin
-    sum_exp_t level_max[HalfLevels+1][HalfGroups];
+    leaves_t leaves;
     for (int half = 0; half < int'(NumHalves); half++) begin
       for (int group = 0; group < int'(HalfGroups); group++) begin
-        level_max[0][group] = group_max_q[half*HalfGroups+group];
+        leaves[group] = group_max_q[half*HalfGroups+group];
       end
-      for (int level = 0; level < int'(HalfLevels); level++) begin
-        for (int node = 0; node < int'(HalfGroups >> (level + 1)); node++) begin
-          level_max[level+1][node] = exp_max(level_max[level][2*node], level_max[level][2*node+1]);
-        end
-        for (int node = int'(HalfGroups >> (level + 1)); node < int'(HalfGroups); node++) begin
-          level_max[level+1][node] = '0;
-        end
-      end
-      half_max[half] = level_max[HalfLevels][0];
+      half_max[half] = tree_max(leaves, HalfGroups);
     end
   end
 
