@@ -107,7 +107,9 @@ An aligned sum of n lanes with fraction width F turns lane products
    NaN. Otherwise if a lane holds an infinity, the sum is that infinity.
    Otherwise it is the finite part rounded to FP32.
 
-The truncation in step 2 is the only loss before the single rounding.
+The truncation in step 2 is the only loss before the single rounding. The
+value partial with BF16 values truncates each half of a lane apart (Value
+accumulation below).
 
 .. list-table::
    :header-rows: 1
@@ -204,7 +206,20 @@ tokens of these lanes:
   zero lane.
 
 The last rule keeps the engine in agreement with an exact attention, in
-which such a token still has a tiny positive weight. Then
+which such a token still has a tiny positive weight.
+
+With BF16 values, step 2 of the aligned sum aligns the two halves of the
+value significand apart. For a lane with probability significand P and value
+significand M, let ``H = P * (M >> 4)`` and ``L = P * (M mod 16)``, so that
+the lane significand is ``16 H + L``. The lane gives
+
+``A_i = ((H << 4) << F) >> (Emax - E_i) + (L << F) >> (Emax - E_i)``
+
+with E_i and Emax as in step 1, taken from the whole product. Each half
+drops its own shifted-out bits, so A_i can be one less than the alignment of
+``16 H + L`` as one number. This lets each half of a BF16 value use the
+multiplier of an FP8 value with no carry between them. FP8 values have
+``M mod 16 = 0`` and are aligned as one product. Then
 
 - ``acc = y`` on the head's fresh page;
 - ``acc = scale_add(acc, shift, y, 0)`` on every later page;
