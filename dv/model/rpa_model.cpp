@@ -210,6 +210,45 @@ int64_t order_key(uint32_t bits) {
   return (bits >> 31) != 0 ? -magnitude : magnitude;
 }
 
+// LANE ALIGNMENT
+// A lane with a low part aligns sig - low and low apart, and each part drops its own
+// shifted-out bits. Without low parts every lane is aligned as one number.
+uint32_t align_parts(const Lane *lanes, const uint32_t *low_parts, size_t count, uint32_t frac) {
+  bool nan = false;
+  bool plus_inf = false;
+  bool minus_inf = false;
+  bool any_finite = false;
+  int32_t exp_max = 0;
+  for (size_t i = 0; i < count; ++i) {
+    const Lane &lane = lanes[i];
+    nan |= lane.nan;
+    if (lane.nan) continue;
+    if (lane.inf) {
+      (lane.sign ? minus_inf : plus_inf) = true;
+      continue;
+    }
+    if (lane.sig == 0) continue;
+    exp_max = any_finite ? std::max(exp_max, lane.exp) : lane.exp;
+    any_finite = true;
+  }
+  if (nan || (plus_inf && minus_inf)) return kFp32Nan;
+  if (plus_inf) return kFp32PosInf;
+  if (minus_inf) return kFp32NegInf;
+  if (!any_finite) return 0;
+
+  i128 sum = 0;
+  for (size_t i = 0; i < count; ++i) {
+    const Lane &lane = lanes[i];
+    if (lane.nan || lane.inf || lane.sig == 0) continue;
+    const int64_t shift = int64_t{exp_max} - lane.exp;
+    const auto align = [&](uint32_t part) { return shift >= 96 ? u128{0} : (u128{part} << frac) >> shift; };
+    const uint32_t low = low_parts == nullptr ? 0 : low_parts[i];
+    const u128 aligned = align(lane.sig - low) + align(low);
+    sum += lane.sign ? -static_cast<i128>(aligned) : static_cast<i128>(aligned);
+  }
+  return round_signed_fp32(sum, exp_max - static_cast<int32_t>(frac));
+}
+
 // MEMORY ACCESS
 std::vector<uint8_t> fetch(const MemRead &mem, uint64_t addr, size_t len) {
   std::vector<uint8_t> bytes(len);
@@ -596,38 +635,7 @@ Lane prob_lane(const Prob &prob) {
 }
 
 uint32_t align_sum(const Lane *lanes, size_t count, uint32_t frac) {
-  bool nan = false;
-  bool plus_inf = false;
-  bool minus_inf = false;
-  bool any_finite = false;
-  int32_t exp_max = 0;
-  for (size_t i = 0; i < count; ++i) {
-    const Lane &lane = lanes[i];
-    nan |= lane.nan;
-    if (lane.nan) continue;
-    if (lane.inf) {
-      (lane.sign ? minus_inf : plus_inf) = true;
-      continue;
-    }
-    if (lane.sig == 0) continue;
-    exp_max = any_finite ? std::max(exp_max, lane.exp) : lane.exp;
-    any_finite = true;
-  }
-  if (nan || (plus_inf && minus_inf)) return kFp32Nan;
-  if (plus_inf) return kFp32PosInf;
-  if (minus_inf) return kFp32NegInf;
-  if (!any_finite) return 0;
-
-  i128 sum = 0;
-  for (size_t i = 0; i < count; ++i) {
-    const Lane &lane = lanes[i];
-    if (lane.nan || lane.inf || lane.sig == 0) continue;
-    const int64_t shift = int64_t{exp_max} - lane.exp;
-    const u128 widened = u128{lane.sig} << frac;
-    const u128 aligned = shift >= 96 ? 0 : widened >> shift;
-    sum += lane.sign ? -static_cast<i128>(aligned) : static_cast<i128>(aligned);
-  }
-  return round_signed_fp32(sum, exp_max - static_cast<int32_t>(frac));
+  return align_parts(lanes, nullptr, count, frac);
 }
 
 // SCORES
@@ -710,6 +718,7 @@ void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], u
 // VALUE PARTIAL
 uint32_t value_partial(const Prob probs[16], const uint8_t *value_elems[16], Fmt fmt) {
   Lane lanes[kPageTokens];
+  uint32_t low_halves[kPageTokens] = {};
   for (uint32_t t = 0; t < kPageTokens; ++t) {
     if (!probs[t].attended) continue;
     const uint8_t *elem = value_elems[t];
@@ -727,8 +736,12 @@ uint32_t value_partial(const Prob probs[16], const uint8_t *value_elems[16], Fmt
     prob.sig = probs[t].sig;
     prob.exp = -static_cast<int32_t>(probs[t].nexp) - kProbExpOffset;
     lanes[t] = lane_product(prob, value);
+
+    // An FP8 significand is a multiple of 16, so its low half is zero and the lane aligns as one
+    // product.
+    if (!lanes[t].nan && !lanes[t].inf) low_halves[t] = prob.sig * (value.sig & 15u);
   }
-  return align_sum(lanes, kPageTokens, kPageFrac);
+  return align_parts(lanes, low_halves, kPageTokens, kPageFrac);
 }
 
 // JOBS

@@ -107,7 +107,8 @@ void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], u
 
 // Value partial of one element: the aligned sum of 16 probability times value lanes. A token
 // that is not attended is a zero lane, and an attended token whose probability underflowed
-// passes only a NaN or an infinity of its value.
+// passes only a NaN or an infinity of its value. With BF16 values the probability times the high
+// and the low four bits of the value significand are aligned apart.
 uint32_t value_partial(const Prob probs[16], const uint8_t *value_elems[16], Fmt fmt);
 
 // LANES AND TABLES

@@ -669,11 +669,74 @@ void check_softmax() {
   }
 }
 
+// BF16 VALUE HALVES
+struct HalvesSum {
+  uint32_t bits = 0;
+  int64_t aligned = 0;  // S, zero when a special decides the sum
+};
+
+// Value partial of BF16 values in exact integers. With halves set, P * (M >> 4) and P * (M mod 16)
+// are aligned apart, and otherwise P * M is aligned as one number.
+HalvesSum bf16_partial_exact(const rpa::Prob probs[16], const uint16_t values[16], bool halves) {
+  bool nan = false;
+  bool plus_inf = false;
+  bool minus_inf = false;
+  bool live[16] = {};
+  bool negative[16] = {};
+  int64_t sig[16] = {};
+  int exp[16] = {};
+  int top = 0;
+  bool any = false;
+
+  // Lanes
+  for (int t = 0; t < 16; ++t) {
+    if (!probs[t].attended) continue;
+    const int field = (values[t] >> 7) & 0xff;
+    const int fraction = values[t] & 0x7f;
+    negative[t] = (values[t] >> 15) != 0;
+    if (field == 0xff) {
+      if (fraction != 0) {
+        nan = true;
+      } else {
+        (negative[t] ? minus_inf : plus_inf) = true;
+      }
+      continue;
+    }
+    sig[t] = field == 0 ? fraction : 128 + fraction;
+    if (probs[t].zero || sig[t] == 0) continue;
+    exp[t] = (field == 0 ? -133 : field - 134) - static_cast<int>(probs[t].nexp) - 21;
+    top = any ? std::max(top, exp[t]) : exp[t];
+    any = live[t] = true;
+  }
+  if (nan || (plus_inf && minus_inf)) return {kFp32Nan, 0};
+  if (plus_inf) return {kPosInf, 0};
+  if (minus_inf) return {kNegInf, 0};
+  if (!any) return {0, 0};
+
+  // Aligned sum with F = 4
+  int64_t total = 0;
+  for (int t = 0; t < 16; ++t) {
+    if (!live[t]) continue;
+    const int shift = top - exp[t];
+    const auto cut = [shift](int64_t part) { return shift >= 40 ? 0 : (part << 4) >> shift; };
+    const int64_t prob = probs[t].sig;
+    const int64_t aligned =
+        halves ? cut((prob * (sig[t] >> 4)) << 4) + cut(prob * (sig[t] & 15)) : cut(prob * sig[t]);
+    total += negative[t] ? -aligned : aligned;
+  }
+  const uint64_t magnitude = static_cast<uint64_t>(total < 0 ? -total : total);
+  return {big_round_fp32(big_from(magnitude, 0, total < 0), top - 4), total};
+}
+
 void check_value_partial() {
+  uint64_t bf16_pages = 0;
+  uint64_t carry_pages = 0;
+  uint64_t rounding_pages = 0;
   for (int i = 0; i < 50000; ++i) {
     const Fmt fmt = random_below(2) != 0 ? Fmt::Fp8 : Fmt::Bf16;
     rpa::Prob probs[16];
     uint8_t bytes[16][2];
+    uint16_t bf16_bits[16] = {};
     const uint8_t *elems[16];
     double exact = 0.0;
     double magnitude = 0.0;
@@ -693,16 +756,34 @@ void check_value_partial() {
         const uint16_t bits = random_below(2) == 0 && !probs[t].attended ? 0x7fc1 : bf16_encode(normal(rng));
         bytes[t][0] = static_cast<uint8_t>(bits);
         bytes[t][1] = static_cast<uint8_t>(bits >> 8);
+        bf16_bits[t] = bits;
         value = probs[t].zero ? 0.0 : as_float(uint32_t{bits} << 16);
       }
       elems[t] = bytes[t];
       exact += prob_value(probs[t]) * value;
       magnitude = std::max(magnitude, std::fabs(prob_value(probs[t]) * value));
     }
-    const double got = as_float(rpa::value_partial(probs, elems, fmt));
+    const uint32_t got_bits = rpa::value_partial(probs, elems, fmt);
+    const double got = as_float(got_bits);
     const double bound = 16 * magnitude * std::ldexp(1.0, -33) + std::ldexp(std::fabs(exact), -23) + 1e-40;
     check(std::fabs(got - exact) <= bound, "value partial", "got %a, exact %a", got, exact);
+
+    // BF16 pages bit for bit, counting those where the halves rule drops a carry
+    if (fmt == Fmt::Bf16) {
+      const HalvesSum halves = bf16_partial_exact(probs, bf16_bits, true);
+      const HalvesSum whole = bf16_partial_exact(probs, bf16_bits, false);
+      check(got_bits == halves.bits, "value halves random", "page %d: 0x%08x, expected 0x%08x", i, got_bits,
+            halves.bits);
+      ++bf16_pages;
+      if (halves.aligned != whole.aligned) ++carry_pages;
+      if (halves.bits != whole.bits) ++rounding_pages;
+    }
   }
+  std::printf("value halves: %llu BF16 pages, %llu drop a carry, %llu of them change the FP32 result\n",
+              static_cast<unsigned long long>(bf16_pages), static_cast<unsigned long long>(carry_pages),
+              static_cast<unsigned long long>(rounding_pages));
+  check(carry_pages > 0, "value halves random", "no page dropped a carry");
+  check(rounding_pages > 0, "value halves random", "no dropped carry changed the FP32 result");
 
   rpa::Prob probs[16];
   uint8_t nan_byte = 0x7f;
@@ -717,6 +798,82 @@ void check_value_partial() {
   // A token that is not attended is a zero lane even with a probability
   probs[2].attended = false;
   check(rpa::value_partial(probs, elems, Fmt::Fp8) == 0, "value partial special", "unattended probability");
+}
+
+// Pages worked out in exact integers. Most cases put +1 and -1 in tokens 0 and 2, so the sum is
+// the shifted token alone and a dropped carry shows in the FP32 result. A case marked as differing
+// gives another result when P * M is aligned as one number.
+void check_value_halves() {
+  struct Token {
+    bool attended;
+    bool zero;
+    uint32_t nexp;
+    uint32_t sig;
+    uint16_t value;
+  };
+  struct Case {
+    const char *name;
+    uint32_t expected;
+    bool differs;
+    std::vector<Token> tokens;
+  };
+  const Token one = {true, false, 0, 0x200000, 0x3f80};
+  const Token minus_one = {true, false, 0, 0x200000, 0xbf80};
+  const Token carry = {true, false, 0, 0x3fffff, 0x39ff};  // shift 12, both halves drop bits
+  const std::vector<Case> cases = {
+      {"carry dropped", 0x3a7efff8u, true, {one, carry, minus_one}},
+      {"carry dropped, negative value", 0xba7efff8u, true, {one, {true, false, 0, 0x3fffff, 0xb9ff}, minus_one}},
+      {"three carries dropped", 0x3b3f3ffau, true, {one, carry, carry, carry, minus_one}},
+      {"shift within F", 0x3e7efffcu, false, {one, {true, false, 0, 0x3fffff, 0x3dff}, minus_one}},
+      {"bits dropped without carry", 0x3a2a0000u, false, {one, {true, false, 0, 0x2aaaab, 0x39ff}, minus_one}},
+      {"high half only, shift 31", 0x30800000u, true, {one, {true, false, 0, 0x2aaaaa, 0x307f}, minus_one}},
+      {"high half only, shift 32", 0x30000000u, true, {one, {true, false, 0, 0x303031, 0x2fff}, minus_one}},
+      {"shift 31 without carry", 0x30a00000u, false, {one, {true, false, 0, 0x2aaaab, 0x307f}, minus_one}},
+      {"past the window, shift 34", 0x00000000u, false, {one, {true, false, 0, 0x2aaaaa, 0xaeff}, minus_one}},
+      {"subnormal value, low half only", 0x000001e0u, false,
+       {{true, false, 0, 0x200000, 0x0010}, {true, false, 12, 0x3fffff, 0x000f}, {true, false, 0, 0x200000, 0x8010}}},
+      {"value without low half", 0x3a6ffffcu, false, {one, {true, false, 0, 0x3fffff, 0x39f0}, minus_one}},
+      {"zero values", 0x087efffcu, false,
+       {{true, false, 0, 0x200000, 0x0000}, {true, false, 0, 0x200000, 0x8000}, {true, false, 100, 0x3fffff, 0x39ff}}},
+      {"underflowed finite values", 0x3a7efff8u, true,
+       {one, carry, minus_one, {true, true, 0, 0, 0x7f7f}, {true, true, 0, 0, 0xff7f}}},
+      {"underflowed infinity", kNegInf, false, {one, carry, minus_one, {true, true, 0, 0, 0xff80}}},
+      {"NaN value", kFp32Nan, false, {one, carry, minus_one, {true, false, 0, 0x200000, 0xffc1}}},
+      {"infinity not attended", 0x3a7efff8u, true, {one, carry, minus_one, {false, false, 0, 0x200000, 0x7f80}}},
+  };
+
+  for (const Case &test : cases) {
+    rpa::Prob probs[16];
+    uint16_t values[16];
+    uint8_t bytes[16][2];
+    const uint8_t *elems[16];
+
+    // Tokens past the listed ones are not attended and hold a NaN
+    for (size_t t = 0; t < 16; ++t) {
+      values[t] = 0x7fc1;
+      if (t < test.tokens.size()) {
+        const Token &token = test.tokens[t];
+        probs[t].attended = token.attended;
+        probs[t].zero = token.zero;
+        probs[t].nexp = token.nexp;
+        probs[t].sig = token.sig;
+        values[t] = token.value;
+      }
+      bytes[t][0] = static_cast<uint8_t>(values[t]);
+      bytes[t][1] = static_cast<uint8_t>(values[t] >> 8);
+      elems[t] = bytes[t];
+    }
+
+    const uint32_t got = rpa::value_partial(probs, elems, Fmt::Bf16);
+    const HalvesSum halves = bf16_partial_exact(probs, values, true);
+    const HalvesSum whole = bf16_partial_exact(probs, values, false);
+    check(got == test.expected, "value halves directed", "%s: 0x%08x, expected 0x%08x", test.name, got,
+          test.expected);
+    check(halves.bits == test.expected, "value halves directed", "%s: exact sum gives 0x%08x", test.name,
+          halves.bits);
+    check((halves.aligned != whole.aligned) == test.differs && (halves.bits != whole.bits) == test.differs,
+          "value halves directed", "%s: one alignment gives 0x%08x", test.name, whole.bits);
+  }
 }
 
 // Attended tokens whose probability underflowed, against hand-worked sums. Token 0 has the
@@ -1668,6 +1825,7 @@ int main(int argc, char **argv) {
   check_score();
   check_softmax();
   check_value_partial();
+  check_value_halves();
   check_underflow_rule();
   check_descriptors();
   check_read_lists();
