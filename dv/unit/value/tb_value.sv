@@ -226,6 +226,8 @@ module tb_value;
     end
     rule_checks = 0;
     masked_special_lanes = 0;
+    dropped_carry_lanes = 0;
+    dropped_carry_partials = 0;
     model = new();
     errors = 0;
     rows_checked = 0;
@@ -736,6 +738,8 @@ module tb_value;
              rule_checks);
     $display("value unit: %0d masked lanes holding NaN or infinity, %0d half-row update pairs",
              masked_special_lanes, half_row_pairs);
+    $display("value unit: %0d BF16 partials with a dropped carry between halves (%0d lanes)",
+             dropped_carry_partials, dropped_carry_lanes);
     if (tile_taken_cycle.size() != 2 * RatePages) begin
       $error("rate jobs: %0d tiles taken, expected %0d", tile_taken_cycle.size(), 2 * RatePages);
       errors++;
@@ -749,11 +753,11 @@ module tb_value;
     end
     if (rows_checked == 0 || adds_done == 0 || hazard_cycles == 0 || abort_jobs == 0
         || rule_checks == 0 || masked_special_lanes == 0 || half_row_pairs == 0
-        || rotations_missed != 0) begin
+        || dropped_carry_partials == 0 || rotations_missed != 0) begin
       $error(
-          "coverage hole: rows %0d, adds %0d, hazard cycles %0d, aborts %0d, rule checks %0d, masked specials %0d, half-row pairs %0d, rotations missed %0d",
+          "coverage hole: rows %0d, adds %0d, hazard cycles %0d, aborts %0d, rule checks %0d, masked specials %0d, half-row pairs %0d, dropped carries %0d, rotations missed %0d",
           rows_checked, adds_done, hazard_cycles, abort_jobs, rule_checks, masked_special_lanes,
-          half_row_pairs, rotations_missed);
+          half_row_pairs, dropped_carry_partials, rotations_missed);
       errors++;
     end
     if (errors != 0) $fatal(1, "value unit: FAIL with %0d errors", errors);

@@ -145,6 +145,51 @@ package tb_value_pkg;
   // is formed here from that rule alone.
   int rule_checks = 0;
   int masked_special_lanes = 0;
+  int dropped_carry_lanes = 0;
+  int dropped_carry_partials = 0;
+
+  // DROPPED CARRIES
+  // A BF16 lane aligns its halves H = P * (M >> 4) and L = P * (M mod 16) apart. The
+  // lane counts where that differs from aligning 16 H + L as one product, with Emax
+  // taken over the lanes of the whole products.
+  function automatic void count_dropped_carries(input prob_t probs[PageTokens],
+                                                input logic [15:0] values[PageTokens]);
+    bit present[PageTokens];
+    int exponent[PageTokens];
+    longint unsigned significand[PageTokens];
+    int largest;
+    bit any;
+    int lanes;
+    any = 1'b0;
+    largest = 0;
+    for (int token = 0; token < PageTokens; token++) begin
+      int field;
+      field = int'(values[token][14:7]);
+      significand[token] = ((field != 0) ? 128 : 0) + longint'(values[token][6:0]);
+      present[token] = probs[token].attended && !probs[token].zero && (probs[token].sig != '0)
+          && (field != 255) && (significand[token] != 0);
+      exponent[token] = ((field == 0) ? 1 : field) - int'(probs[token].nexp);
+      if (present[token] && (!any || exponent[token] > largest)) largest = exponent[token];
+      any = any || present[token];
+    end
+    lanes = 0;
+    for (int token = 0; token < PageTokens; token++) begin
+      longint unsigned high;
+      longint unsigned low;
+      longint unsigned whole;
+      longint unsigned apart;
+      int distance;
+      if (!present[token]) continue;
+      distance = largest - exponent[token];
+      high = longint'(probs[token].sig) * (significand[token] >> 4);
+      low = longint'(probs[token].sig) * (significand[token] % 16);
+      whole = (distance >= 64) ? 0 : ((16 * high + low) << 4) >> distance;
+      apart = (distance >= 64) ? 0 : (((high << 8) >> distance) + ((low << 4) >> distance));
+      if (whole != apart) lanes++;
+    end
+    dropped_carry_lanes += lanes;
+    if (lanes != 0) dropped_carry_partials++;
+  endfunction
 
   function automatic fp32_t expected_partial(input fmt_e fmt, input prob_t probs[PageTokens],
                                              input logic [15:0] values[PageTokens]);
@@ -184,6 +229,7 @@ package tb_value_pkg;
         else pos_inf = 1'b1;
       end
     end
+    if (fmt == FMT_BF16) count_dropped_carries(probs, values);
     model = rpa_dpi_value_partial(model_probs, model_values, int'(fmt));
     if (!rule_only) return model;
     rule_checks++;
