@@ -2,7 +2,7 @@
 module rpa_value_acc_chk
   import rpa_pkg::*;
 #(
-    parameter int unsigned LaneDepth = 6,
+    parameter int unsigned LaneDepth = 5,
     parameter int unsigned Flight = ScaleAddLatency + 1,
     parameter int unsigned Halves = 2
 ) (

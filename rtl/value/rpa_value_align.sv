@@ -1,7 +1,9 @@
-// Aligns the lane products of two neighbouring elements and reduces each group to a carry-save pair.
+// Multiplies, aligns and sums the lanes of two neighbouring elements into one carry-save pair per group.
 module rpa_value_align
   import rpa_pkg::*;
 #(
+    localparam int unsigned DigitWidth = 2,
+    localparam int unsigned MultipleWidth = ProbSigWidth + DigitWidth,
     localparam int unsigned ProductWidth = ProbSigWidth + 4,
     localparam int unsigned KeyWidth = 9,
     localparam int unsigned ReferenceWidth = KeyWidth + 1,
@@ -11,12 +13,14 @@ module rpa_value_align
     localparam int unsigned Sides = 2  // low and high byte of the pair
 ) (
     input logic clk,
-    input logic bf16,
 
-    input logic [Sides-1:0][    PageTokens-1:0][ProductWidth-1:0] product,
-    input logic [Sides-1:0][    PageTokens-1:0][    KeyWidth-1:0] key,
-    input logic [Sides-1:0][    PageTokens-1:0]                   sign,
-    input logic [Sides-1:0][ReferenceWidth-1:0]                   key_reference,
+    input logic [PageTokens-1:0][ ProbSigWidth-1:0] prob_sig,
+    input logic [PageTokens-1:0][MultipleWidth-1:0] prob_triple,
+
+    input logic [Sides-1:0][    PageTokens-1:0][         3:0] mantissa,
+    input logic [Sides-1:0][    PageTokens-1:0][KeyWidth-1:0] key,
+    input logic [Sides-1:0][    PageTokens-1:0]               sign,
+    input logic [Sides-1:0][ReferenceWidth-1:0]               key_reference,
 
     output logic [Sides-1:0][SumWidth-1:0] sum,
     output logic [Sides-1:0][SumWidth-1:0] carry
@@ -24,11 +28,42 @@ module rpa_value_align
 
   localparam int unsigned Rows = PageTokens + 1;
   localparam int unsigned CountWidth = $clog2(PageTokens + 1);
-  localparam int unsigned CarrySpan = ProductWidth;
-  localparam int unsigned PairShift = 4;
-  localparam int unsigned SelectWidth = 1 << DistanceWidth;
-  localparam int unsigned Low = 0;
-  localparam int unsigned High = 1;
+
+  // LANE PRODUCTS
+  // Probability times a 4-bit significand as two radix-4 rows picked from P, 2P and
+  // 3P. The two halves of a BF16 element are multiplied and aligned apart, and no
+  // carry passes between them.
+  logic [Sides-1:0][PageTokens-1:0][ProductWidth-1:0] product;
+
+  for (genvar side = 0; side < Sides; side++) begin : g_side_product
+    for (genvar token = 0; token < PageTokens; token++) begin : g_token
+      logic [1:0][MultipleWidth-1:0] row;
+      // The product is below 15 * 2^22, so the carry out of the sum is always clear.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [ProductWidth:0] total;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (genvar digit = 0; digit < 2; digit++) begin : g_row
+        logic [DigitWidth-1:0] value;
+        assign value = mantissa[side][token][DigitWidth*digit+:DigitWidth];
+        assign row[digit] =
+            ({MultipleWidth{value == 2'd1}} & MultipleWidth'(prob_sig[token]))
+            | ({MultipleWidth{value == 2'd2}} & {1'b0, prob_sig[token], 1'b0})
+            | ({MultipleWidth{value == 2'd3}} & prob_triple[token]);
+      end
+
+      rpa_value_ripple #(
+          .Width(ProductWidth)
+      ) u_product (
+          .a       (ProductWidth'(row[0])),
+          .b       ({row[1], 2'b00}),
+          .carry_in(1'b0),
+          .sum     (total)
+      );
+
+      assign product[side][token] = total[ProductWidth-1:0];
+    end
+  end
 
   // ALIGNMENT
   // A distance past the 34-bit window saturates, and the shifter then returns zero.
@@ -56,44 +91,12 @@ module rpa_value_align
     end
   end
 
-  // BF16 PAIR CARRY
-  // A BF16 product is hi * 16 + lo, aligned as one number. The two halves are
-  // aligned apart, so the carry out of their dropped bits is added back here: it is
-  // the carry into bit d - 8 of hi + (lo >> 4), for the pair distance d.
-  logic [PageTokens-1:0] pair_carry;
-
-  for (genvar token = 0; token < PageTokens; token++) begin : g_pair
-    logic [CarrySpan-1:0] high_bits;
-    logic [CarrySpan-1:0] low_bits;
-    logic [CarrySpan:0] chain;
-    logic [SelectWidth-1:0] select;
-
-    assign high_bits = product[High][token];
-    assign low_bits  = CarrySpan'(product[Low][token] >> PairShift);
-    assign chain[0]  = 1'b0;
-
-    for (genvar position = 0; position < CarrySpan; position++) begin : g_chain
-      assign chain[position+1] = (high_bits[position] & low_bits[position])
-          | (chain[position] & (high_bits[position] | low_bits[position]));
-    end
-
-    always_comb begin
-      select = '0;
-      for (int position = 1; position < CarrySpan; position++) begin
-        if (position + 8 < WindowWidth) select[position+8] = chain[position];
-      end
-    end
-
-    assign pair_carry[token] = bf16 && select[distance[High][token]];
-  end
-
   // SIGNED ROWS
   // A negative lane enters as its one's complement with bit 34 cleared, and its +1
   // is counted into the last row. Bit 34 set for positive lanes and one constant at
   // bit 38 together stand for the sign extension of all sixteen rows.
   for (genvar side = 0; side < Sides; side++) begin : g_side_sum
     logic [Rows-1:0][SumWidth-1:0] rows;
-    logic [PageTokens-1:0] unit;
     logic [CountWidth-1:0] count;
     logic [SumWidth-1:0] sum_d;
     logic [SumWidth-1:0] carry_d;
@@ -102,17 +105,12 @@ module rpa_value_align
       assign rows[token] = SumWidth'({
         !sign[side][token], aligned[side][token] ^ {WindowWidth{sign[side][token]}}
       });
-      if (side == Low) begin : g_low
-        assign unit[token] = sign[side][token] ^ pair_carry[token];
-      end else begin : g_high
-        assign unit[token] = sign[side][token];
-      end
     end
 
     always_comb begin
       count = '0;
       for (int token = 0; token < PageTokens; token++) begin
-        count = count + CountWidth'(unit[token]);
+        count = count + CountWidth'(sign[side][token]);
       end
     end
 

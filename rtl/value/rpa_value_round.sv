@@ -1,4 +1,4 @@
-// Resolves one element's carry-save sum and rounds it to an FP32 partial in three stages.
+// Resolves one element's carry-save sum and rounds it to an FP32 partial in two stages.
 module rpa_value_round
   import rpa_pkg::*;
 #(
@@ -21,7 +21,7 @@ module rpa_value_round
     input logic                pos_inf,
     input logic                neg_inf,
 
-    // PARTIAL, THREE CYCLES LATER
+    // PARTIAL, TWO CYCLES LATER
     output fp32_t partial
 );
 
@@ -43,7 +43,7 @@ module rpa_value_round
     logic neg_inf;
   } special_t;
 
-  // STAGE 1: CARRY-PROPAGATE ADD
+  // STAGE 1: CARRY-PROPAGATE ADD, MAGNITUDE AND LEADING ZEROS
   logic [SumWidth-1:0] final_sum;
   logic [SumWidth-1:0] final_carry;
   logic [SumWidth-1:0] total_d;
@@ -70,23 +70,12 @@ module rpa_value_round
   assign total_d = final_sum + final_carry;
   assign limit_d = exp_t'(key_reference) - (bf16 ? exp_t'(Bf16LimitBias) : exp_t'(Fp8LimitBias));
 
-  logic [SumWidth-1:0] total_q;
-  exp_t limit_q;
-  special_t special_q;
-
-  always_ff @(posedge clk) begin
-    total_q   <= total_d;
-    limit_q   <= limit_d;
-    special_q <= '{nan: nan, pos_inf: pos_inf, neg_inf: neg_inf};
-  end
-
-  // STAGE 2: MAGNITUDE AND LEADING ZEROS
   logic negative_d;
   logic [MagWidth-1:0] magnitude_d;
   logic [CountWidth-1:0] leading_zeros_d;
 
-  assign negative_d  = total_q[SumWidth-1];
-  assign magnitude_d = negative_d ? MagWidth'(~total_q) + MagWidth'(1) : total_q[MagWidth-1:0];
+  assign negative_d  = total_d[SumWidth-1];
+  assign magnitude_d = negative_d ? MagWidth'(~total_d) + MagWidth'(1) : total_d[MagWidth-1:0];
 
   always_comb begin
     leading_zeros_d = CountWidth'(MagWidth);
@@ -98,18 +87,18 @@ module rpa_value_round
   logic [MagWidth-1:0] magnitude_q;
   logic [CountWidth-1:0] leading_zeros_q;
   logic negative_q;
-  exp_t limit_q2;
-  special_t special_q2;
+  exp_t limit_q;
+  special_t special_q;
 
   always_ff @(posedge clk) begin
     magnitude_q     <= magnitude_d;
     leading_zeros_q <= leading_zeros_d;
     negative_q      <= negative_d;
-    limit_q2        <= limit_q;
-    special_q2      <= special_q;
+    limit_q         <= limit_d;
+    special_q       <= '{nan: nan, pos_inf: pos_inf, neg_inf: neg_inf};
   end
 
-  // STAGE 3: NORMALIZE OR DENORMALIZE, ROUND TO NEAREST EVEN
+  // STAGE 2: NORMALIZE OR DENORMALIZE, ROUND TO NEAREST EVEN
   fp32_t partial_d;
 
   rpa_value_pack #(
@@ -118,11 +107,11 @@ module rpa_value_round
   ) u_pack (
       .magnitude    (magnitude_q),
       .leading_zeros(leading_zeros_q),
-      .limit        (limit_q2),
+      .limit        (limit_q),
       .negative     (negative_q),
-      .nan          (special_q2.nan),
-      .pos_inf      (special_q2.pos_inf),
-      .neg_inf      (special_q2.neg_inf),
+      .nan          (special_q.nan),
+      .pos_inf      (special_q.pos_inf),
+      .neg_inf      (special_q.neg_inf),
       .result       (partial_d)
   );
 
