@@ -213,7 +213,7 @@ value significand apart. For a lane with probability significand P and value
 significand M, let ``H = P * (M >> 4)`` and ``L = P * (M mod 16)``, so that
 the lane significand is ``16 H + L``. The lane gives
 
-``A_i = ((H << 4) << F) >> (Emax - E_i) + (L << F) >> (Emax - E_i)``
+``A_i = (((H << 4) << F) >> (Emax - E_i)) + ((L << F) >> (Emax - E_i))``
 
 with E_i and Emax as in step 1, taken from the whole product. Each half
 drops its own shifted-out bits, so A_i can be one less than the alignment of
