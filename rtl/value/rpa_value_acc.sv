@@ -17,7 +17,6 @@ module rpa_value_acc
   localparam int unsigned StripWidth = 5;  // up to 32 chunks of a BF16 row at d = 128
   localparam int unsigned KeyWidth = 9;
   localparam int unsigned ReferenceWidth = KeyWidth + 1;
-  localparam int unsigned MultipleWidth = ProbSigWidth + 2;
   localparam int unsigned ProductWidth = ProbSigWidth + 4;
   localparam int unsigned SumWidth = ProductWidth + 13;
   localparam int unsigned LaneDepth = 5;  // issue to the accumulator read
@@ -196,10 +195,8 @@ module rpa_value_acc
     lane_shift  <= {lane_shift[LaneDepth-2:0], issue_shift};
   end
 
-  // EXPONENT SEARCH AND LANE OPERANDS
-  logic [PageTokens-1:0][ProbSigWidth-1:0] prob_sig;
-  logic [PageTokens-1:0][MultipleWidth-1:0] prob_triple;
-  logic [PageTokens-1:0][Bytes-1:0][3:0] mantissa;
+  // EXPONENT SEARCH AND PRODUCTS
+  logic [PageTokens-1:0][Bytes-1:0][ProductWidth-1:0] product;
   logic [PageTokens-1:0][Bytes-1:0][KeyWidth-1:0] key;
   logic [PageTokens-1:0][Bytes-1:0] sign;
   logic [Bytes-1:0][ReferenceWidth-1:0] key_reference;
@@ -212,9 +209,7 @@ module rpa_value_acc
       .bf16         (bf16),
       .values       (value_stage.rdata),
       .probs        (head_probs),
-      .prob_sig     (prob_sig),
-      .prob_triple  (prob_triple),
-      .mantissa     (mantissa),
+      .product      (product),
       .key          (key),
       .sign         (sign),
       .key_reference(key_reference),
@@ -235,19 +230,19 @@ module rpa_value_acc
     neg_inf_q       <= neg_inf;
   end
 
-  // PRODUCTS AND ALIGNED SUMS
+  // ALIGNED SUMS
   logic [Bytes-1:0][SumWidth-1:0] group_sum;
   logic [Bytes-1:0][SumWidth-1:0] group_carry;
   fp32_t [Bytes-1:0] partials;
 
   for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
-    logic [1:0][PageTokens-1:0][3:0] pair_mantissa;
+    logic [1:0][PageTokens-1:0][ProductWidth-1:0] pair_product;
     logic [1:0][PageTokens-1:0][KeyWidth-1:0] pair_key;
     logic [1:0][PageTokens-1:0] pair_sign;
 
     for (genvar side = 0; side < 2; side++) begin : g_side
       for (genvar token = 0; token < PageTokens; token++) begin : g_token
-        assign pair_mantissa[side][token] = mantissa[token][2*pair+side];
+        assign pair_product[side][token] = product[token][2*pair+side];
         assign pair_key[side][token] = key[token][2*pair+side];
         assign pair_sign[side][token] = sign[token][2*pair+side];
       end
@@ -255,9 +250,7 @@ module rpa_value_acc
 
     rpa_value_align u_align (
         .clk          (clk),
-        .prob_sig     (prob_sig),
-        .prob_triple  (prob_triple),
-        .mantissa     (pair_mantissa),
+        .product      (pair_product),
         .key          (pair_key),
         .sign         (pair_sign),
         .key_reference({key_reference[2*pair+1], key_reference[2*pair]}),

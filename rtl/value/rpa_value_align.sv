@@ -1,9 +1,7 @@
-// Multiplies, aligns and sums the lanes of two neighbouring elements into one carry-save pair per group.
+// Aligns the lane products of two neighbouring elements and reduces each group to a carry-save pair.
 module rpa_value_align
   import rpa_pkg::*;
 #(
-    localparam int unsigned DigitWidth = 2,
-    localparam int unsigned MultipleWidth = ProbSigWidth + DigitWidth,
     localparam int unsigned ProductWidth = ProbSigWidth + 4,
     localparam int unsigned KeyWidth = 9,
     localparam int unsigned ReferenceWidth = KeyWidth + 1,
@@ -14,13 +12,10 @@ module rpa_value_align
 ) (
     input logic clk,
 
-    input logic [PageTokens-1:0][ ProbSigWidth-1:0] prob_sig,
-    input logic [PageTokens-1:0][MultipleWidth-1:0] prob_triple,
-
-    input logic [Sides-1:0][    PageTokens-1:0][         3:0] mantissa,
-    input logic [Sides-1:0][    PageTokens-1:0][KeyWidth-1:0] key,
-    input logic [Sides-1:0][    PageTokens-1:0]               sign,
-    input logic [Sides-1:0][ReferenceWidth-1:0]               key_reference,
+    input logic [Sides-1:0][    PageTokens-1:0][ProductWidth-1:0] product,
+    input logic [Sides-1:0][    PageTokens-1:0][    KeyWidth-1:0] key,
+    input logic [Sides-1:0][    PageTokens-1:0]                   sign,
+    input logic [Sides-1:0][ReferenceWidth-1:0]                   key_reference,
 
     output logic [Sides-1:0][SumWidth-1:0] sum,
     output logic [Sides-1:0][SumWidth-1:0] carry
@@ -29,45 +24,10 @@ module rpa_value_align
   localparam int unsigned Rows = PageTokens + 1;
   localparam int unsigned CountWidth = $clog2(PageTokens + 1);
 
-  // LANE PRODUCTS
-  // Probability times a 4-bit significand as two radix-4 rows picked from P, 2P and
-  // 3P. The two halves of a BF16 element are multiplied and aligned apart, and no
-  // carry passes between them.
-  logic [Sides-1:0][PageTokens-1:0][ProductWidth-1:0] product;
-
-  for (genvar side = 0; side < Sides; side++) begin : g_side_product
-    for (genvar token = 0; token < PageTokens; token++) begin : g_token
-      logic [1:0][MultipleWidth-1:0] row;
-      // The product is below 15 * 2^22, so the carry out of the sum is always clear.
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [ProductWidth:0] total;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      for (genvar digit = 0; digit < 2; digit++) begin : g_row
-        logic [DigitWidth-1:0] value;
-        assign value = mantissa[side][token][DigitWidth*digit+:DigitWidth];
-        assign row[digit] =
-            ({MultipleWidth{value == 2'd1}} & MultipleWidth'(prob_sig[token]))
-            | ({MultipleWidth{value == 2'd2}} & {1'b0, prob_sig[token], 1'b0})
-            | ({MultipleWidth{value == 2'd3}} & prob_triple[token]);
-      end
-
-      rpa_value_ripple #(
-          .Width(ProductWidth)
-      ) u_product (
-          .a       (ProductWidth'(row[0])),
-          .b       ({row[1], 2'b00}),
-          .carry_in(1'b0),
-          .sum     (total)
-      );
-
-      assign product[side][token] = total[ProductWidth-1:0];
-    end
-  end
-
   // ALIGNMENT
   // A distance past the 34-bit window saturates, and the shifter then returns zero.
-  // A key above the group reference belongs to a lane that is not present.
+  // A key above the group reference belongs to a lane that is not present. The two
+  // halves of a BF16 element are aligned apart, and no carry passes between them.
   logic [Sides-1:0][PageTokens-1:0][DistanceWidth-1:0] distance;
   logic [Sides-1:0][PageTokens-1:0][  WindowWidth-1:0] aligned;
 

@@ -1,4 +1,4 @@
-// Decodes a V strip against one head's probabilities and finds the group exponent keys.
+// Decodes a V strip against one head's probabilities, finds the group exponent keys and forms the lane products.
 module rpa_value_front
   import rpa_pkg::*;
 #(
@@ -6,8 +6,7 @@ module rpa_value_front
     localparam int unsigned Pairs = Bytes / 2,  // BF16 elements of a chunk
     localparam int unsigned KeyWidth = 9,
     localparam int unsigned ReferenceWidth = KeyWidth + 1,
-    localparam int unsigned DigitWidth = 2,
-    localparam int unsigned MultipleWidth = ProbSigWidth + DigitWidth
+    localparam int unsigned ProductWidth = ProbSigWidth + 4
 ) (
     input logic clk,
     input logic bf16,
@@ -17,18 +16,18 @@ module rpa_value_front
     input prob_t [    PageTokens-1:0] probs,
 
     // LANES AND GROUPS, ONE CYCLE AFTER THE CAPTURE
-    output logic [PageTokens-1:0][  ProbSigWidth-1:0]               prob_sig,
-    output logic [PageTokens-1:0][ MultipleWidth-1:0]               prob_triple,
-    output logic [PageTokens-1:0][         Bytes-1:0][         3:0] mantissa,
-    output logic [PageTokens-1:0][         Bytes-1:0][KeyWidth-1:0] key,
-    output logic [PageTokens-1:0][         Bytes-1:0]               sign,
-    output logic [     Bytes-1:0][ReferenceWidth-1:0]               key_reference,
-    output logic [     Bytes-1:0]                                   nan,
-    output logic [     Bytes-1:0]                                   pos_inf,
-    output logic [     Bytes-1:0]                                   neg_inf
+    output logic [PageTokens-1:0][         Bytes-1:0][ProductWidth-1:0] product,
+    output logic [PageTokens-1:0][         Bytes-1:0][    KeyWidth-1:0] key,
+    output logic [PageTokens-1:0][         Bytes-1:0]                   sign,
+    output logic [     Bytes-1:0][ReferenceWidth-1:0]                   key_reference,
+    output logic [     Bytes-1:0]                                       nan,
+    output logic [     Bytes-1:0]                                       pos_inf,
+    output logic [     Bytes-1:0]                                       neg_inf
 );
 
   localparam int unsigned FieldWidth = 8;
+  localparam int unsigned DigitWidth = 2;
+  localparam int unsigned MultipleWidth = ProbSigWidth + DigitWidth;
   localparam int unsigned LowByteShift = 4;  // a BF16 low-byte lane sits 4 bits below its pair
 
   // OPERAND REGISTERS
@@ -46,14 +45,20 @@ module rpa_value_front
   logic [PageTokens-1:0] prob_zero;
   logic [PageTokens-1:0] sig_zero;
   logic [PageTokens-1:0][FieldWidth-1:0] nexp_inverse;
-  logic [PageTokens-1:0][MultipleWidth-1:0] triple;
+  logic [PageTokens-1:0][MultipleWidth-1:0] multiple1;
+  logic [PageTokens-1:0][MultipleWidth-1:0] multiple2;
+  logic [PageTokens-1:0][MultipleWidth-1:0] multiple3;
 
   for (genvar token = 0; token < PageTokens; token++) begin : g_token
+    logic [MultipleWidth-1:0] triple;
+
     assign attended[token] = prob_q[token].attended;
     assign prob_zero[token] = prob_q[token].zero;
     assign sig_zero[token] = (prob_q[token].sig == '0);
     assign live[token] = attended[token] && !prob_zero[token] && !sig_zero[token];
     assign nexp_inverse[token] = ~prob_q[token].nexp;
+    assign multiple1[token] = MultipleWidth'(prob_q[token].sig);
+    assign multiple2[token] = {1'b0, prob_q[token].sig, 1'b0};
 
     rpa_value_ripple #(
         .Width(MultipleWidth - 1)
@@ -61,15 +66,17 @@ module rpa_value_front
         .a       ({1'b0, prob_q[token].sig}),
         .b       ({prob_q[token].sig, 1'b0}),
         .carry_in(1'b0),
-        .sum     (triple[token])
+        .sum     (triple)
     );
+
+    assign multiple3[token] = triple;
   end
 
   // ELEMENT DECODE
   // Each lane takes its own FP8 byte, or its half of the BF16 significand that it
   // shares with the other byte of its pair, which then has the same key and flags.
   logic [PageTokens-1:0][Bytes-1:0][FieldWidth-1:0] field;
-  logic [PageTokens-1:0][Bytes-1:0][3:0] value_mantissa;
+  logic [PageTokens-1:0][Bytes-1:0][3:0] mantissa;
   logic [PageTokens-1:0][Bytes-1:0] value_sign;
   logic [PageTokens-1:0][Bytes-1:0] value_nan;
   logic [PageTokens-1:0][Bytes-1:0] value_inf;
@@ -91,15 +98,14 @@ module rpa_value_front
           byte_bits = element[8*high+:8];
           if (bf16) begin
             field[token][lane] = (exponent == '0) ? 8'd1 : exponent;
-            value_mantissa[token][lane] = (high == 1) ? {exponent != '0, fraction[6:4]}
-                : fraction[3:0];
+            mantissa[token][lane] = (high == 1) ? {exponent != '0, fraction[6:4]} : fraction[3:0];
             value_sign[token][lane] = element[15];
             value_nan[token][lane] = (exponent == '1) && (fraction != '0);
             value_inf[token][lane] = (exponent == '1) && (fraction == '0);
             value_nonzero[token][lane] = (element[14:0] != '0);
           end else begin
             field[token][lane] = (byte_bits[6:3] == '0) ? 8'd1 : 8'(byte_bits[6:3]);
-            value_mantissa[token][lane] = {byte_bits[6:3] != '0, byte_bits[2:0]};
+            mantissa[token][lane] = {byte_bits[6:3] != '0, byte_bits[2:0]};
             value_sign[token][lane] = byte_bits[7];
             value_nan[token][lane] = (byte_bits[6:0] == '1);
             value_inf[token][lane] = 1'b0;
@@ -167,15 +173,38 @@ module rpa_value_front
     end
   end
 
-  // LANE MULTIPLIERS
-  // A token that is not live enters with a zero significand, so its product is zero.
-  logic [PageTokens-1:0][Bytes-1:0][3:0] mantissa_d;
+  // LANE PRODUCTS
+  // Probability times a 4-bit significand as two radix-4 rows picked from P, 2P and
+  // 3P. A token that is not live gives a zero product.
+  logic [PageTokens-1:0][Bytes-1:0][ProductWidth-1:0] product_d;
 
-  always_comb begin
-    for (int token = 0; token < PageTokens; token++) begin
-      for (int lane = 0; lane < Bytes; lane++) begin
-        mantissa_d[token][lane] = live[token] ? value_mantissa[token][lane] : '0;
+  for (genvar token = 0; token < PageTokens; token++) begin : g_product_token
+    for (genvar lane = 0; lane < Bytes; lane++) begin : g_product_lane
+      logic [1:0][MultipleWidth-1:0] row;
+      // The product is below 15 * 2^22, so the carry out of the sum is always clear.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [ProductWidth:0] total;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (genvar digit = 0; digit < 2; digit++) begin : g_row
+        logic [DigitWidth-1:0] value;
+        assign value = mantissa[token][lane][DigitWidth*digit+:DigitWidth];
+        assign row[digit] =
+            ({MultipleWidth{live[token] && (value == 2'd1)}} & multiple1[token])
+            | ({MultipleWidth{live[token] && (value == 2'd2)}} & multiple2[token])
+            | ({MultipleWidth{live[token] && (value == 2'd3)}} & multiple3[token]);
       end
+
+      rpa_value_ripple #(
+          .Width(ProductWidth)
+      ) u_product (
+          .a       (ProductWidth'(row[0])),
+          .b       ({row[1], 2'b00}),
+          .carry_in(1'b0),
+          .sum     (total)
+      );
+
+      assign product_d[token][lane] = total[ProductWidth-1:0];
     end
   end
 
@@ -206,11 +235,7 @@ module rpa_value_front
 
   // LANE REGISTERS
   always_ff @(posedge clk) begin
-    for (int token = 0; token < PageTokens; token++) begin
-      prob_sig[token] <= prob_q[token].sig;
-    end
-    prob_triple   <= triple;
-    mantissa      <= mantissa_d;
+    product       <= product_d;
     key           <= key_d;
     sign          <= value_sign;
     key_reference <= key_reference_d;
