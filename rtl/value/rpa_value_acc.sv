@@ -17,6 +17,7 @@ module rpa_value_acc
   localparam int unsigned StripWidth = 5;  // up to 32 chunks of a BF16 row at d = 128
   localparam int unsigned KeyWidth = 9;
   localparam int unsigned ReferenceWidth = KeyWidth + 1;
+  localparam int unsigned LimitWidth = 11;
   localparam int unsigned ProductWidth = ProbSigWidth + 4;
   localparam int unsigned SumWidth = ProductWidth + 13;
   localparam int unsigned LaneDepth = 5;  // issue to the accumulator read
@@ -200,6 +201,7 @@ module rpa_value_acc
   logic [PageTokens-1:0][Bytes-1:0][KeyWidth-1:0] key;
   logic [PageTokens-1:0][Bytes-1:0] sign;
   logic [Bytes-1:0][ReferenceWidth-1:0] key_reference;
+  logic [Bytes-1:0][LimitWidth-1:0] limit;
   logic [Bytes-1:0] nan;
   logic [Bytes-1:0] pos_inf;
   logic [Bytes-1:0] neg_inf;
@@ -213,21 +215,22 @@ module rpa_value_acc
       .key          (key),
       .sign         (sign),
       .key_reference(key_reference),
+      .limit        (limit),
       .nan          (nan),
       .pos_inf      (pos_inf),
       .neg_inf      (neg_inf)
   );
 
-  logic [Bytes-1:0][ReferenceWidth-1:0] key_reference_q;
+  logic [Bytes-1:0][LimitWidth-1:0] limit_q;
   logic [Bytes-1:0] nan_q;
   logic [Bytes-1:0] pos_inf_q;
   logic [Bytes-1:0] neg_inf_q;
 
   always_ff @(posedge clk) begin
-    key_reference_q <= key_reference;
-    nan_q           <= nan;
-    pos_inf_q       <= pos_inf;
-    neg_inf_q       <= neg_inf;
+    limit_q   <= limit;
+    nan_q     <= nan;
+    pos_inf_q <= pos_inf;
+    neg_inf_q <= neg_inf;
   end
 
   // ALIGNED SUMS
@@ -261,33 +264,33 @@ module rpa_value_acc
     rpa_value_round #(
         .Merge(1'b1)
     ) u_round_low (
-        .clk          (clk),
-        .bf16         (bf16),
-        .sum          (group_sum[2*pair]),
-        .carry        (group_carry[2*pair]),
-        .other_sum    (group_sum[2*pair+1]),
-        .other_carry  (group_carry[2*pair+1]),
-        .key_reference(key_reference_q[2*pair]),
-        .nan          (nan_q[2*pair]),
-        .pos_inf      (pos_inf_q[2*pair]),
-        .neg_inf      (neg_inf_q[2*pair]),
-        .partial      (partials[2*pair])
+        .clk        (clk),
+        .bf16       (bf16),
+        .sum        (group_sum[2*pair]),
+        .carry      (group_carry[2*pair]),
+        .other_sum  (group_sum[2*pair+1]),
+        .other_carry(group_carry[2*pair+1]),
+        .limit      (limit_q[2*pair]),
+        .nan        (nan_q[2*pair]),
+        .pos_inf    (pos_inf_q[2*pair]),
+        .neg_inf    (neg_inf_q[2*pair]),
+        .partial    (partials[2*pair])
     );
 
     rpa_value_round #(
         .Merge(1'b0)
     ) u_round_high (
-        .clk          (clk),
-        .bf16         (bf16),
-        .sum          (group_sum[2*pair+1]),
-        .carry        (group_carry[2*pair+1]),
-        .other_sum    ('0),
-        .other_carry  ('0),
-        .key_reference(key_reference_q[2*pair+1]),
-        .nan          (nan_q[2*pair+1]),
-        .pos_inf      (pos_inf_q[2*pair+1]),
-        .neg_inf      (neg_inf_q[2*pair+1]),
-        .partial      (partials[2*pair+1])
+        .clk        (clk),
+        .bf16       (bf16),
+        .sum        (group_sum[2*pair+1]),
+        .carry      (group_carry[2*pair+1]),
+        .other_sum  ('0),
+        .other_carry('0),
+        .limit      (limit_q[2*pair+1]),
+        .nan        (nan_q[2*pair+1]),
+        .pos_inf    (pos_inf_q[2*pair+1]),
+        .neg_inf    (neg_inf_q[2*pair+1]),
+        .partial    (partials[2*pair+1])
     );
   end
 

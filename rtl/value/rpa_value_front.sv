@@ -6,7 +6,8 @@ module rpa_value_front
     localparam int unsigned Pairs = Bytes / 2,  // BF16 elements of a chunk
     localparam int unsigned KeyWidth = 9,
     localparam int unsigned ReferenceWidth = KeyWidth + 1,
-    localparam int unsigned ProductWidth = ProbSigWidth + 4
+    localparam int unsigned ProductWidth = ProbSigWidth + 4,
+    localparam int unsigned LimitWidth = 11
 ) (
     input logic clk,
     input logic bf16,
@@ -20,6 +21,7 @@ module rpa_value_front
     output logic [PageTokens-1:0][         Bytes-1:0][    KeyWidth-1:0] key,
     output logic [PageTokens-1:0][         Bytes-1:0]                   sign,
     output logic [     Bytes-1:0][ReferenceWidth-1:0]                   key_reference,
+    output logic [     Bytes-1:0][    LimitWidth-1:0]                   limit,
     output logic [     Bytes-1:0]                                       nan,
     output logic [     Bytes-1:0]                                       pos_inf,
     output logic [     Bytes-1:0]                                       neg_inf
@@ -29,6 +31,8 @@ module rpa_value_front
   localparam int unsigned DigitWidth = 2;
   localparam int unsigned MultipleWidth = ProbSigWidth + DigitWidth;
   localparam int unsigned LowByteShift = 4;  // a BF16 low-byte lane sits 4 bits below its pair
+  localparam int unsigned Fp8LimitBias = 131;
+  localparam int unsigned Bf16LimitBias = 251;
 
   // OPERAND REGISTERS
   logic [PageTokens-1:0][StageWordWidth-1:0] value_q;
@@ -173,6 +177,17 @@ module rpa_value_front
     end
   end
 
+  // PACK LIMITS
+  // A partial is its magnitude times 2^K, with K the group key less 294 for FP8
+  // and less 414 for BF16. The limit K + 163 is the left shift that puts 2^-149
+  // on the kept LSB.
+  logic [Bytes-1:0][LimitWidth-1:0] limit_d;
+
+  for (genvar lane = 0; lane < Bytes; lane++) begin : g_limit
+    assign limit_d[lane] = LimitWidth'(group_max[lane])
+        - (bf16 ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias));
+  end
+
   // LANE PRODUCTS
   // Probability times a 4-bit significand as two radix-4 rows picked from P, 2P and
   // 3P. A token that is not live gives a zero product.
@@ -239,6 +254,7 @@ module rpa_value_front
     key           <= key_d;
     sign          <= value_sign;
     key_reference <= key_reference_d;
+    limit         <= limit_d;
     nan           <= nan_d;
     pos_inf       <= pos_inf_d;
     neg_inf       <= neg_inf_d;

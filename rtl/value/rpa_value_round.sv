@@ -4,19 +4,21 @@ module rpa_value_round
 #(
     parameter  bit          Merge    = 1'b0,  // BF16 sums the tree of the pair's high byte in
     localparam int unsigned SumWidth = 39,
-    localparam int unsigned KeyWidth = 9
+    localparam int unsigned ExpWidth = 11
 ) (
     input logic clk,
-    input logic bf16,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic bf16, // read only with Merge set
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // GROUP SUM AND EXPONENT
     input logic [SumWidth-1:0] sum,
     input logic [SumWidth-1:0] carry,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [SumWidth-1:0] other_sum,      // read only with Merge set
+    input logic [SumWidth-1:0] other_sum,    // read only with Merge set
     input logic [SumWidth-1:0] other_carry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [  KeyWidth:0] key_reference,  // group key, four more on a BF16 low byte
+    input logic [ExpWidth-1:0] limit,        // left shift that puts 2^-149 on the LSB
     input logic                nan,
     input logic                pos_inf,
     input logic                neg_inf,
@@ -27,13 +29,6 @@ module rpa_value_round
 
   localparam int unsigned MagWidth = SumWidth - 1;
   localparam int unsigned CountWidth = $clog2(MagWidth + 1);
-  localparam int unsigned ExpWidth = 11;
-
-  // The finite part is magnitude * 2^K with K = key - 294 for FP8 and key - 414 for
-  // BF16. Its subnormal LSB 2^-149 lands on the kept LSB after a left shift by
-  // K + 163, the limit below, and a normal result has the field K + 164 - lz.
-  localparam int Fp8LimitBias = 131;
-  localparam int Bf16LimitBias = Merge ? 255 : 251;
 
   typedef logic signed [ExpWidth-1:0] exp_t;
 
@@ -47,7 +42,6 @@ module rpa_value_round
   logic [SumWidth-1:0] final_sum;
   logic [SumWidth-1:0] final_carry;
   logic [SumWidth-1:0] total_d;
-  exp_t limit_d;
 
   if (Merge) begin : g_merge
     logic [SumWidth-1:0] first_sum;
@@ -68,7 +62,6 @@ module rpa_value_round
   end
 
   assign total_d = final_sum + final_carry;
-  assign limit_d = exp_t'(key_reference) - (bf16 ? exp_t'(Bf16LimitBias) : exp_t'(Fp8LimitBias));
 
   logic negative_d;
   logic [MagWidth-1:0] magnitude_d;
@@ -94,7 +87,7 @@ module rpa_value_round
     magnitude_q     <= magnitude_d;
     leading_zeros_q <= leading_zeros_d;
     negative_q      <= negative_d;
-    limit_q         <= limit_d;
+    limit_q         <= limit;
     special_q       <= '{nan: nan, pos_inf: pos_inf, neg_inf: neg_inf};
   end
 
