@@ -183,9 +183,24 @@ module rpa_value_front
   // on the kept LSB.
   logic [Bytes-1:0][LimitWidth-1:0] limit_d;
 
+  // The subtraction ripples on purpose. It lengthens the deepest path of the unit,
+  // and the area script maps every other path against that path.
   for (genvar lane = 0; lane < Bytes; lane++) begin : g_limit
-    assign limit_d[lane] = LimitWidth'(group_max[lane])
-        - (bf16 ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias));
+    // The carry out of the two's complement sum is not part of the limit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LimitWidth:0] difference;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    rpa_value_ripple #(
+        .Width(LimitWidth)
+    ) u_limit (
+        .a       (LimitWidth'(group_max[lane])),
+        .b       (~(bf16 ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias))),
+        .carry_in(1'b1),
+        .sum     (difference)
+    );
+
+    assign limit_d[lane] = difference[LimitWidth-1:0];
   end
 
   // LANE PRODUCTS
