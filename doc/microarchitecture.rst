@@ -243,20 +243,21 @@ strip in turn, one strip read a cycle. The partials of a read come out six
 cycles after it, together with the accumulator row read one cycle earlier,
 through five register stages. The operand registers hold the strip and the
 head's 16 probabilities in token order. The next stage decodes the elements,
-forms each lane's exponent key and finds the largest key of each element
-over the 16 tokens. Its lane registers hold P and 3P per token and, per
-lane, the 4-bit significand (zero for a token that is not live), the key and
-the sign, about 2,500 flip-flops against 4,600 for registered products. The
-third stage picks the two radix-4 rows of each product from P, 2P and 3P,
-adds them, aligns the product to the group maximum and reduces the 16 lanes
-to a carry-save pair. A BF16 element takes two lanes, one per half of its
-significand, and the halves are aligned apart with no carry between them.
-The fourth stage resolves the pair, joined by the other half's pair at BF16,
-and registers the magnitude with its leading-zero count. The fifth rounds
-the FP32 partial, which meets the old row at the scale_add adders. The unit
-retires the V page item after its last strip read and the tile after its
-last use. At the job's markers it waits until every update has been written
-and raises the end event.
+forms the lane products and each lane's exponent key, finds the largest key
+of each element over the 16 tokens and derives from it the pack limit of the
+rounding. The lane registers hold product, key and sign, about 4,600
+flip-flops. Registering P and 3P in their place would save about 2,000
+flip-flops, but it puts the product adders in front of the shifters and
+trees, and the area script then maps that whole stage fast, so the unit
+grows. The third stage aligns the products to the group maximum and reduces
+the 16 lanes to a carry-save pair. A BF16 element takes two lanes, one per
+half of its significand, and the halves are aligned apart with no carry
+between them. The fourth stage resolves the pair, joined by the other half's
+pair at BF16, and registers the magnitude with its leading-zero count. The
+fifth rounds the FP32 partial, which meets the old row at the scale_add
+adders. The unit retires the V page item after its last strip read and the
+tile after its last use. At the job's markers it waits until every update
+has been written and raises the end event.
 
 Write-back waits for the head state, the accumulator end event and the
 partial stream marker of the job. The head state stays on its link until
