@@ -28,7 +28,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ABC_AREA           = 1
-export ADDER_MAP_FILE     =
+export ADDER_MAP_FILE     = $(RPA_ROOT)/syn/adders.v
 
 # The platform list plus DFFHQx4, so that flip-flops map to DFFHQNx1. The
 # platform sets the list after this file is read, hence the override.
