@@ -37,7 +37,7 @@ module rpa_score_array
   // ARRAY SIZES
   localparam int unsigned SumExpWidth = 9;
   localparam int unsigned SumWidth = 32;
-  localparam int unsigned TreeRows = 4;
+  localparam int unsigned TreeRows = 14;
   localparam int unsigned CountWidth = 7;
   localparam int unsigned LaneExpWidth = 10;
   localparam int unsigned Frac = 8;

@@ -40,32 +40,22 @@ module rpa_score_lanes
   typedef logic [FieldWidth-1:0] field_t;
   typedef logic [SumExpWidth:0] distance_t;
 
-  // Emax - query field - key field as emax + ~q + ~k + 2, in one carry-save
-  // step and a ripple carry. The distance is off the product path, so the
-  // ripple carry costs no time here and avoids a prefix adder in every lane.
+  // Emax - query field - key field, from one carry-save step and a prefix
+  // adder. A ripple carry here would be mapped to a chain of full-adder cells
+  // that sits in front of the shifter.
   function automatic distance_t exp_distance(input sum_exp_t emax_value, input field_t query_field,
                                              input field_t key_field);
     distance_t a;
     distance_t b;
     distance_t c;
     distance_t sum_row;
-    sum_exp_t majority;
     distance_t carry_row;
-    distance_t result;
-    logic carry;
     a = distance_t'(emax_value);
     b = ~distance_t'(query_field);
     c = ~distance_t'(key_field);
     sum_row = a ^ b ^ c;
-    majority = sum_exp_t'((a & b) | (a & c) | (b & c));
-    carry_row = {majority, 1'b1};
-    carry = 1'b1;
-    for (int position = 0; position <= int'(SumExpWidth); position++) begin
-      result[position] = sum_row[position] ^ carry_row[position] ^ carry;
-      carry = (sum_row[position] & carry_row[position]) | (sum_row[position] & carry)
-          | (carry_row[position] & carry);
-    end
-    return result;
+    carry_row = {sum_exp_t'((a & b) | (a & c) | (b & c)), 1'b1};
+    return sum_row + carry_row + distance_t'(1);
   endfunction
 
   logic [NumLanes-1:0] lane_sign;

@@ -26,7 +26,7 @@ module rpa_score_maxexp
 
   localparam int unsigned NumPairs = NumLanes / 2;
   localparam int unsigned HalfPairs = NumPairs / NumHalves;
-  localparam int unsigned GroupLanes = 2;
+  localparam int unsigned GroupLanes = 4;
   localparam int unsigned NumGroups = NumLanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
 
@@ -134,7 +134,7 @@ module rpa_score_maxexp
       end
 
       // The second read of a BF16 row with d = 128 carries nothing in its even
-      // lanes, and they take the pair maxima of the first read instead. The
+      // lanes, and they take the group maxima of the first read instead. The
       // search then finds the maximum of both reads without a further level.
       assign merge_first = (side == 0) && second_half[Lane/BlockLanes];
 
@@ -161,9 +161,9 @@ module rpa_score_maxexp
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // STAGE 1: MAXIMUM OF EACH LANE PAIR
-  // The key row arrives late in the cycle, so stage 1 takes one comparison
-  // level and stage 2 the other six.
+  // STAGE 1: MAXIMUM OF EACH GROUP OF FOUR LANES
+  // The key row arrives from the staging macros about 220 ps into the cycle,
+  // so stage 1 takes two comparison levels and stage 2 the other five.
   always_comb begin
     leaves_t leaves;
     for (int group = 0; group < int'(NumGroups); group++) begin
