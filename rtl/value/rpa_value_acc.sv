@@ -206,9 +206,30 @@ module rpa_value_acc
   logic [Bytes-1:0] pos_inf;
   logic [Bytes-1:0] neg_inf;
 
+  // FORMAT FLAG COPIES
+  // Each token of the front end and each pair of rounding lanes has its own
+  // copy of the format flag, loaded like the flag itself, because one register
+  // buffered to every load costs over a nanosecond. The blocks carry keep
+  // because yosys merges flip-flops that share a D input.
+  logic [PageTokens-1:0] front_bf16;
+  logic [Pairs-1:0] round_bf16;
+  logic job_bf16;
+
+  assign job_bf16 = rst_n && (compute_job.desc.fmt == FMT_BF16);
+
+  for (genvar token = 0; token < PageTokens; token++) begin : g_front_flag
+    (* keep *)
+    always_ff @(posedge clk) front_bf16[token] <= job_bf16;
+  end
+
+  for (genvar pair = 0; pair < Pairs; pair++) begin : g_round_flag
+    (* keep *)
+    always_ff @(posedge clk) round_bf16[pair] <= job_bf16;
+  end
+
   rpa_value_front u_front (
       .clk          (clk),
-      .bf16         (bf16),
+      .bf16         (front_bf16),
       .values       (value_stage.rdata),
       .probs        (head_probs),
       .product      (product),
@@ -265,7 +286,7 @@ module rpa_value_acc
         .Merge(1'b1)
     ) u_round_low (
         .clk        (clk),
-        .bf16       (bf16),
+        .bf16       (round_bf16[pair]),
         .sum        (group_sum[2*pair]),
         .carry      (group_carry[2*pair]),
         .other_sum  (group_sum[2*pair+1]),
@@ -281,7 +302,7 @@ module rpa_value_acc
         .Merge(1'b0)
     ) u_round_high (
         .clk        (clk),
-        .bf16       (bf16),
+        .bf16       (round_bf16[pair]),
         .sum        (group_sum[2*pair+1]),
         .carry      (group_carry[2*pair+1]),
         .other_sum  ('0),

@@ -35,14 +35,8 @@ module rpa_value_align
     for (genvar token = 0; token < PageTokens; token++) begin : g_token
       logic [ReferenceWidth:0] difference;
 
-      rpa_value_ripple #(
-          .Width(ReferenceWidth)
-      ) u_difference (
-          .a       (key_reference[side]),
-          .b       (~ReferenceWidth'(key[side][token])),
-          .carry_in(1'b1),
-          .sum     (difference)
-      );
+      assign difference = {1'b0, key_reference[side]} + {1'b0, ~ReferenceWidth'(key[side][token])}
+          + (ReferenceWidth + 1)'(1);
 
       assign distance[side][token] = (!difference[ReferenceWidth]
           || (difference[ReferenceWidth-1:DistanceWidth] != '0))

@@ -10,7 +10,7 @@ module rpa_value_front
     localparam int unsigned LimitWidth = 11
 ) (
     input logic clk,
-    input logic bf16,
+    input logic [PageTokens-1:0] bf16,  // one copy per token
 
     // STRIP AND HEAD, CAPTURED AT THE END OF THE READ CYCLE
     input logic  [StageReadWidth-1:0] values,
@@ -100,7 +100,7 @@ module rpa_value_front
           logic [7:0] byte_bits;
           lane = 2 * pair + high;
           byte_bits = element[8*high+:8];
-          if (bf16) begin
+          if (bf16[token]) begin
             field[token][lane] = (exponent == '0) ? 8'd1 : exponent;
             mantissa[token][lane] = (high == 1) ? {exponent != '0, fraction[6:4]} : fraction[3:0];
             value_sign[token][lane] = element[15];
@@ -135,14 +135,7 @@ module rpa_value_front
 
   for (genvar token = 0; token < PageTokens; token++) begin : g_key_token
     for (genvar lane = 0; lane < Bytes; lane++) begin : g_key_lane
-      rpa_value_ripple #(
-          .Width(FieldWidth)
-      ) u_key (
-          .a       (field[token][lane]),
-          .b       (nexp_inverse[token]),
-          .carry_in(1'b0),
-          .sum     (key_d[token][lane])
-      );
+      assign key_d[token][lane] = {1'b0, field[token][lane]} + {1'b0, nexp_inverse[token]};
 
       assign present[token][lane] = live[token] && !value_nan[token][lane]
           && !value_inf[token][lane] && value_nonzero[token][lane];
@@ -171,7 +164,7 @@ module rpa_value_front
   for (genvar lane = 0; lane < Bytes; lane++) begin : g_reference
     if (lane % 2 == 0) begin : g_low
       assign key_reference_d[lane] = {1'b0, group_max[lane]}
-          + (bf16 ? ReferenceWidth'(LowByteShift) : '0);
+          + (bf16[0] ? ReferenceWidth'(LowByteShift) : '0);
     end else begin : g_high
       assign key_reference_d[lane] = {1'b0, group_max[lane]};
     end
@@ -183,24 +176,9 @@ module rpa_value_front
   // on the kept LSB.
   logic [Bytes-1:0][LimitWidth-1:0] limit_d;
 
-  // The subtraction ripples on purpose. It lengthens the deepest path of the unit,
-  // and the area script maps every other path against that path.
   for (genvar lane = 0; lane < Bytes; lane++) begin : g_limit
-    // The carry out of the two's complement sum is not part of the limit.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [LimitWidth:0] difference;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    rpa_value_ripple #(
-        .Width(LimitWidth)
-    ) u_limit (
-        .a       (LimitWidth'(group_max[lane])),
-        .b       (~(bf16 ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias))),
-        .carry_in(1'b1),
-        .sum     (difference)
-    );
-
-    assign limit_d[lane] = difference[LimitWidth-1:0];
+    assign limit_d[lane] = LimitWidth'(group_max[lane])
+        - (bf16[0] ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias));
   end
 
   // LANE PRODUCTS
