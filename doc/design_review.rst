@@ -280,3 +280,75 @@ found the cases below.
      - low
      - See R5.
      - ``top-queue_order``
+
+Area rework review
+------------------
+
+The area rework of the score unit and the value accumulator changed the
+stage order of both arrays and the BF16 value numerics. A reviewer who had
+not written it got the requirements, the numerics and the microarchitecture
+text, and worked the cases below through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - The value maximum search zeroed only tokens that are "not live", a
+       term the text did not define. Read one way, an attended token with
+       an underflowed probability and a large finite value (2^100) sets the
+       group maximum, and a token with P = 2^21 and value 2^-100 is shifted
+       past the window, so the partial is +0 instead of 2^-100.
+     - medium
+     - The text defines the lanes that take part in the search (attended,
+       non-zero probability, finite non-zero value). NaN and infinity
+       flags come from every attended token. The RTL already did this.
+     - value accumulator unit test, ``top-underflow``,
+       ``top-stale_staging``
+   * - A2
+     - The score stage list described one Emax and one joined sum. At FP8
+       with d = 64 the two heads of a pair share the array, so a head near
+       2^-60 next to one near 2^0 would lose its score.
+     - low
+     - The text states that each half then has its own Emax and is summed
+       and rounded apart. The RTL already did this.
+     - score unit test (all listed geometries), ``top-corners`` (odd G)
+   * - A3
+     - The first text of the BF16 d = 128 row held two reads in stage 2 at
+       once, which needs a second key row register or a bubble on every
+       row (at most 67% busy).
+     - low
+     - The second read takes the pair maxima of the first into its free
+       lanes, so no second search register is needed, and the first read
+       waits one cycle in the key row copy that stage 2 already has.
+     - ``top-perf_mult`` BF16, d = 128 (reported), score unit test
+   * - A4
+     - The text did not say where the low BF16 half is aligned. Forming it
+       at the FP8 position and shifting the sum right by four gives
+       2,097,153 where the numerics give 2,097,152 (P = 2^21 + 1, M = 1,
+       shift 5).
+     - low
+     - The text states that the low half is shifted four places further
+       than the high half, and the two are joined with no further
+       truncation.
+     - value accumulator unit test (BF16 partials with dropped carries are
+       counted and required), model self-test ``unit-model``
+   * - A5
+     - The unit allocations add up to 53,500 um2, not 50,000, so the
+       design fits only while the five smaller units stay near their
+       measured 12,300 um2.
+     - low
+     - Each unit is accepted on its ``make synth`` figure and the design
+       on its total.
+     - ``make synth``
+   * - A6
+     - No timing was shown for the merged value stages, whose budget is
+       close to a full cycle.
+     - low
+     - Measured by ``make synth-unit`` and ``make synth`` on the final RTL.
+     - ``make synth``

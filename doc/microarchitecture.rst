@@ -216,19 +216,22 @@ takes element l, and at BF16 lane pair p takes elements p and 64 + p. A row
 then passes six stages from its staging read to its raw score:
 
 - Stage 1 forms the exponent sum of every lane from the key row and the
-  query exponent fields, and registers the maximum of each lane pair
+  query exponent fields, and registers the maximum of each group of four lanes
   beside the raw key row. The search reads only the exponent field and a
   zero-fraction flag of each query element, from the next head's register
   until the copy.
 - Stage 2 finishes the maximum (Emax) and registers it once per 16-lane
   block beside a second copy of the key row. A BF16 row at d = 128 is two
   reads, and in each read only one lane of a pair carries an element. The
-  second read puts the pair maxima of the first into its free lanes, so its
+  second read puts the group maxima of the first into its free lanes, so its
   search gives the maximum of both reads. The first read waits here one
   cycle longer to use it.
 - Stage 3 is the lanes. They decode key and query, multiply, align each
-  product to Emax and compress each half of the array to four carry-save
+  product to Emax and compress each half of the array to fourteen carry-save
   rows, which are registered with the count of negative lanes.
+- At FP8 with d = 64 each half of the array serves one head of the pair.
+  Each half then has its own Emax, and the halves are summed and rounded
+  apart.
 - Stage 4 adds the correction row, joins the halves (and the two reads of
   a long row) and forms the exact sum.
 - N1 takes the magnitude of the sum and normalizes it, and N2 aligns
@@ -266,14 +269,14 @@ through five register stages. The operand registers hold the strip and the
 head's 16 probabilities in token order. The next stage decodes the elements,
 forms the lane products and each lane's exponent key, finds the largest key
 of each element over the 16 tokens and derives from it the pack limit of the
-rounding. The lane registers hold product, key and sign, about 4,600
-flip-flops. Registering P and 3P in their place would save about 2,000
-flip-flops, but it puts the product adders in front of the shifters and
-trees, and the area script then maps that whole stage fast, so the unit
-grows. The third stage aligns the products to the group maximum and reduces
-the 16 lanes to a carry-save pair. A BF16 element takes two lanes, one per
-half of its significand, and the halves are aligned apart with no carry
-between them. The fourth stage resolves the pair, joined by the other half's
+rounding. A lane takes part in the search only if its token is attended with
+a non-zero probability and its value is finite and non-zero. The NaN and
+infinity flags come from every attended token. The lane registers hold
+product, key and sign, about 4,600 flip-flops. The third stage aligns the
+products to the group maximum and reduces the 16 lanes to a carry-save pair.
+A BF16 element takes two lanes, one per half of its significand, and the
+halves are aligned apart with no carry between them. The low half is shifted
+four places further than the high half. The fourth stage resolves the pair, joined by the other half's
 pair at BF16, and registers the magnitude with its leading-zero count. The
 fifth rounds the FP32 partial, which meets the old row at the scale_add
 adders. The unit retires the V page item after its last strip read and the
