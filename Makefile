@@ -47,6 +47,7 @@ FORMAL_TESTS :=
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
 -include syn/synth.mk
+-include dv/gate/gate.mk
 
 unit-test: $(UNIT_TESTS)
 top-test: $(TOP_TESTS)

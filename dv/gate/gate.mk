@@ -1,0 +1,88 @@
+# GATE-LEVEL CHECKS
+# make gate GATE_NETLIST=<netlist> checks another netlist than the one of make synth.
+GATE_BUILD   := $(BUILD)/gate
+GATE_NETLIST ?= $(SYNTH_WORK)/results/asap7/rpa/base/1_2_yosys.v
+GATE_SEED    ?= 16
+
+GATE_SIM_TIMEOUT   ?= 3h
+GATE_RESET_TIMEOUT ?= 1h
+GATE_TIME          ?= /usr/bin/time
+
+# The platform flip-flop models clock their state through the delayed nets
+# of $$setuphold, which nothing drives once timing checks are off. dff.v has
+# plain models of the same flip-flops and replaces the sequential file.
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS    = $(sort $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))) \
+  $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v
+GATE_MACROS  := $(addprefix rtl/,$(filter %.sv,$(shell sed 's#//.*##' $(MACRO_F))))
+
+GATE_SIM_BIN   := $(GATE_BUILD)/sim/obj/Vrpa_gate_tb_top
+GATE_SIM_SV    := dv/tb/rpa_tb_ctrl_if.sv dv/tb/rpa_tb_port_cfg_if.sv dv/tb/rpa_tb_pkg.sv \
+  dv/tests/rpa_tb_tests_pkg.sv dv/tb/rpa_tb_axi_mem.sv dv/gate/rpa_gate_tb_top.sv
+GATE_RESET_VVP := $(GATE_BUILD)/reset/rpa_gate_reset.vvp
+
+GATE_VERILATOR_FLAGS := $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN -Wno-lint -Wno-style
+
+.PHONY: gate gate-sim gate-reset gate-cells gate-netlist-path
+
+gate: gate-sim gate-reset
+
+$(GATE_NETLIST):
+	@echo "gate: no netlist at $@"; exit 1
+
+gate-cells: flow-home
+	@test "$(words $(GATE_CELLS))" -eq 6 || { echo "gate: cell models missing under $(GATE_CELL_DIR)"; exit 1; }
+	@for file in $(GATE_CELLS); do \
+	  test -f $$file || { echo "gate: no cell models at $$file"; exit 1; }; \
+	done
+
+# Rewritten only when the path changes, so that a netlist picked by path
+# rebuilds both simulations even if it is older than the last build.
+GATE_NETLIST_PATH := $(GATE_BUILD)/netlist_path.txt
+
+$(GATE_NETLIST_PATH): gate-netlist-path
+	@mkdir -p $(GATE_BUILD)
+	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" > $@
+
+# ONE JOB ON THE NETLIST
+# Only copy 0 of the testbench has an engine, so the netlist is built and
+# simulated once. The RTL package supplies the widths of the testbench.
+$(GATE_SIM_BIN): $(GATE_SIM_SV) $(TB_CPP) dv/model/rpa_model.h $(wildcard dv/tb/*.svh dv/tests/*.svh) \
+  $(GATE_MACROS) rtl/pkg/rpa_pkg.sv $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
+	mkdir -p $(GATE_BUILD)/sim
+	$(GATE_TIME) -f "gate-sim build: %e s, peak %M kB" -o $(GATE_BUILD)/sim/build_time.txt \
+	  $(VERILATOR) $(GATE_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module rpa_gate_tb_top \
+	  -Mdir $(GATE_BUILD)/sim/obj -o Vrpa_gate_tb_top -Idv/tb -Idv/tests -CFLAGS -I$(CURDIR)/dv/model \
+	  rtl/pkg/rpa_pkg.sv $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST) $(GATE_SIM_SV) \
+	  $(CURDIR)/dv/tb/rpa_tb_mem.cpp $(CURDIR)/dv/model/rpa_model.cpp > $(GATE_BUILD)/sim/build.log 2>&1 \
+	  || { tail -n 40 $(GATE_BUILD)/sim/build.log; echo "gate-sim: build FAILED"; exit 1; }
+	@cat $(GATE_BUILD)/sim/build_time.txt
+
+gate-sim: $(GATE_SIM_BIN)
+	@rm -f $(GATE_BUILD)/sim/run.log
+	@if ! timeout $(GATE_SIM_TIMEOUT) $(GATE_TIME) -f "gate-sim run: %e s, peak %M kB" -o $(GATE_BUILD)/sim/run_time.txt \
+	    $(GATE_SIM_BIN) +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2 > $(GATE_BUILD)/sim/run.log 2>&1; then \
+	  tail -n 40 $(GATE_BUILD)/sim/run.log; echo "gate-sim: FAILED or timed out after $(GATE_SIM_TIMEOUT)"; exit 1; \
+	fi
+	@grep -q '^TEST gate PASSED' $(GATE_BUILD)/sim/run.log || { tail -n 40 $(GATE_BUILD)/sim/run.log; echo "gate-sim: no pass line"; exit 1; }
+	@grep -E '^(NOTE|TEST)' $(GATE_BUILD)/sim/run.log
+	@cat $(GATE_BUILD)/sim/run_time.txt
+
+# RESET FROM AN UNKNOWN STATE
+$(GATE_RESET_VVP): dv/gate/rpa_gate_reset_tb.sv $(GATE_MACROS) $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
+	mkdir -p $(GATE_BUILD)/reset
+	$(GATE_TIME) -f "gate-reset build: %e s, peak %M kB" -o $(GATE_BUILD)/reset/build_time.txt \
+	  iverilog -g2012 -s rpa_gate_reset_tb -o $@ dv/gate/rpa_gate_reset_tb.sv $(GATE_CELLS) $(GATE_MACROS) \
+	  $(GATE_NETLIST) > $(GATE_BUILD)/reset/build.log 2>&1 \
+	  || { rm -f $@; tail -n 40 $(GATE_BUILD)/reset/build.log; echo "gate-reset: build FAILED"; exit 1; }
+	@cat $(GATE_BUILD)/reset/build_time.txt
+
+gate-reset: $(GATE_RESET_VVP)
+	@rm -f $(GATE_BUILD)/reset/run.log
+	@if ! timeout $(GATE_RESET_TIMEOUT) $(GATE_TIME) -f "gate-reset run: %e s, peak %M kB" -o $(GATE_BUILD)/reset/run_time.txt \
+	    vvp -n $(GATE_RESET_VVP) > $(GATE_BUILD)/reset/run.log 2>&1; then \
+	  tail -n 40 $(GATE_BUILD)/reset/run.log; echo "gate-reset: FAILED or timed out after $(GATE_RESET_TIMEOUT)"; exit 1; \
+	fi
+	@grep -q '^TEST gate_reset PASSED' $(GATE_BUILD)/reset/run.log || { tail -n 40 $(GATE_BUILD)/reset/run.log; echo "gate-reset: no pass line"; exit 1; }
+	@grep -E '^(ERROR|TEST)' $(GATE_BUILD)/reset/run.log
+	@cat $(GATE_BUILD)/reset/run_time.txt
