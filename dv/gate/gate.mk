@@ -14,6 +14,8 @@ GATE_TIME          ?= /usr/bin/time
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS    = $(sort $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))) \
   $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v
+GATE_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBS     = $(sort $(filter-out %_FAKE.lib,$(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)))
 GATE_MACROS  := $(addprefix rtl/,$(filter %.sv,$(shell sed 's#//.*##' $(MACRO_F))))
 
 GATE_SIM_BIN   := $(GATE_BUILD)/sim/obj/Vrpa_gate_tb_top
@@ -21,7 +23,7 @@ GATE_SIM_SV    := dv/tb/rpa_tb_ctrl_if.sv dv/tb/rpa_tb_port_cfg_if.sv dv/tb/rpa_
   dv/tests/rpa_tb_tests_pkg.sv dv/tb/rpa_tb_axi_mem.sv dv/gate/rpa_gate_tb_top.sv
 GATE_RESET_VVP := $(GATE_BUILD)/reset/rpa_gate_reset.vvp
 
-GATE_VERILATOR_FLAGS := $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN -Wno-lint -Wno-style
+GATE_VERILATOR_FLAGS := $(VERILATOR_SIM_FLAGS) -Wno-lint -Wno-style
 
 .PHONY: gate gate-sim gate-reset gate-cells gate-netlist-path
 
@@ -32,7 +34,8 @@ $(GATE_NETLIST):
 
 gate-cells: flow-home
 	@test "$(words $(GATE_CELLS))" -eq 6 || { echo "gate: cell models missing under $(GATE_CELL_DIR)"; exit 1; }
-	@for file in $(GATE_CELLS); do \
+	@test "$(words $(GATE_LIBS))" -eq 5 || { echo "gate: Liberty files missing under $(GATE_LIB_DIR)"; exit 1; }
+	@for file in $(GATE_CELLS) $(GATE_LIBS); do \
 	  test -f $$file || { echo "gate: no cell models at $$file"; exit 1; }; \
 	done
 
@@ -45,15 +48,26 @@ $(GATE_NETLIST_PATH): gate-netlist-path
 	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" > $@
 
 # ONE JOB ON THE NETLIST
+# Verilator takes time quadratic in the cell count to inline the cell
+# modules, and 450,000 cells did not get past that step in 45 minutes. A
+# script therefore writes every standard cell as its Liberty function before
+# Verilator reads the netlist, and only the macros stay modules.
+GATE_INLINED := $(GATE_BUILD)/sim/rpa_top_cells.v
+
+$(GATE_INLINED): dv/gate/inline_cells.py $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
+	mkdir -p $(GATE_BUILD)/sim
+	$(PYTHON) dv/gate/inline_cells.py $(GATE_NETLIST) $@.part $(addprefix --liberty ,$(GATE_LIBS)) \
+	  || { rm -f $@.part; echo "gate-sim: cell inlining FAILED"; exit 1; }
+	mv $@.part $@
+
 # Only copy 0 of the testbench has an engine, so the netlist is built and
 # simulated once. The RTL package supplies the widths of the testbench.
 $(GATE_SIM_BIN): $(GATE_SIM_SV) $(TB_CPP) dv/model/rpa_model.h $(wildcard dv/tb/*.svh dv/tests/*.svh) \
-  $(GATE_MACROS) rtl/pkg/rpa_pkg.sv $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
-	mkdir -p $(GATE_BUILD)/sim
+  $(GATE_MACROS) rtl/pkg/rpa_pkg.sv $(GATE_INLINED)
 	$(GATE_TIME) -f "gate-sim build: %e s, peak %M kB" -o $(GATE_BUILD)/sim/build_time.txt \
 	  $(VERILATOR) $(GATE_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module rpa_gate_tb_top \
 	  -Mdir $(GATE_BUILD)/sim/obj -o Vrpa_gate_tb_top -Idv/tb -Idv/tests -CFLAGS -I$(CURDIR)/dv/model \
-	  rtl/pkg/rpa_pkg.sv $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST) $(GATE_SIM_SV) \
+	  rtl/pkg/rpa_pkg.sv $(GATE_MACROS) $(GATE_INLINED) $(GATE_SIM_SV) \
 	  $(CURDIR)/dv/tb/rpa_tb_mem.cpp $(CURDIR)/dv/model/rpa_model.cpp > $(GATE_BUILD)/sim/build.log 2>&1 \
 	  || { tail -n 40 $(GATE_BUILD)/sim/build.log; echo "gate-sim: build FAILED"; exit 1; }
 	@cat $(GATE_BUILD)/sim/build_time.txt
