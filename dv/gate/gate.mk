@@ -23,7 +23,10 @@ GATE_SIM_SV    := dv/tb/rpa_tb_ctrl_if.sv dv/tb/rpa_tb_port_cfg_if.sv dv/tb/rpa_
   dv/tests/rpa_tb_tests_pkg.sv dv/tb/rpa_tb_axi_mem.sv dv/gate/rpa_gate_tb_top.sv
 GATE_RESET_VVP := $(GATE_BUILD)/reset/rpa_gate_reset.vvp
 
-GATE_VERILATOR_FLAGS := $(VERILATOR_SIM_FLAGS) -Wno-lint -Wno-style
+# By default Verilator joins its output into one file per build job, and
+# for this netlist those files do not compile in useful time. The large
+# group count keeps every output file on its own.
+GATE_VERILATOR_FLAGS := $(VERILATOR_SIM_FLAGS) -Wno-lint -Wno-style --output-groups 100000
 
 .PHONY: gate gate-sim gate-reset gate-cells gate-netlist-path
 
@@ -56,9 +59,11 @@ GATE_INLINED := $(GATE_BUILD)/sim/rpa_top_cells.v
 
 $(GATE_INLINED): dv/gate/inline_cells.py $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
 	mkdir -p $(GATE_BUILD)/sim
-	$(PYTHON) dv/gate/inline_cells.py $(GATE_NETLIST) $@.part $(addprefix --liberty ,$(GATE_LIBS)) \
+	$(GATE_TIME) -f "gate-sim cells: %e s, peak %M kB" -o $(GATE_BUILD)/sim/cells_time.txt \
+	  $(PYTHON) dv/gate/inline_cells.py $(GATE_NETLIST) $@.part $(addprefix --liberty ,$(GATE_LIBS)) \
 	  || { rm -f $@.part; echo "gate-sim: cell inlining FAILED"; exit 1; }
 	mv $@.part $@
+	@cat $(GATE_BUILD)/sim/cells_time.txt
 
 # Only copy 0 of the testbench has an engine, so the netlist is built and
 # simulated once. The RTL package supplies the widths of the testbench.
