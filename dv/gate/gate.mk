@@ -7,6 +7,8 @@ GATE_SEED    ?= 16
 GATE_SIM_TIMEOUT   ?= 3h
 GATE_RESET_TIMEOUT ?= 1h
 GATE_TIME          ?= /usr/bin/time
+IVERILOG           ?= iverilog
+VVP                ?= vvp
 
 # The platform flip-flop models clock their state through the delayed nets
 # of $$setuphold, which nothing drives once timing checks are off. dff.v has
@@ -51,10 +53,10 @@ $(GATE_NETLIST_PATH): gate-netlist-path
 	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" > $@
 
 # ONE JOB ON THE NETLIST
-# Verilator takes time quadratic in the cell count to inline the cell
-# modules, and 450,000 cells did not get past that step in 45 minutes. A
-# script therefore writes every standard cell as its Liberty function before
-# Verilator reads the netlist, and only the macros stay modules.
+# Verilator's inlining of the cell modules grows with the square of the cell
+# count (2.5 s for 25,000 cells, 10 s for 50,000), and 450,000 cells were
+# still verilating after 45 minutes. A script therefore writes every standard
+# cell as its Liberty function first, and only the macros stay modules.
 GATE_INLINED := $(GATE_BUILD)/sim/rpa_top_cells.v
 
 $(GATE_INLINED): dv/gate/inline_cells.py $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
@@ -91,7 +93,7 @@ gate-sim: $(GATE_SIM_BIN)
 $(GATE_RESET_VVP): dv/gate/rpa_gate_reset_tb.sv $(GATE_MACROS) $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
 	mkdir -p $(GATE_BUILD)/reset
 	$(GATE_TIME) -f "gate-reset build: %e s, peak %M kB" -o $(GATE_BUILD)/reset/build_time.txt \
-	  iverilog -g2012 -s rpa_gate_reset_tb -o $@ dv/gate/rpa_gate_reset_tb.sv $(GATE_CELLS) $(GATE_MACROS) \
+	  $(IVERILOG) -g2012 -s rpa_gate_reset_tb -o $@ dv/gate/rpa_gate_reset_tb.sv $(GATE_CELLS) $(GATE_MACROS) \
 	  $(GATE_NETLIST) > $(GATE_BUILD)/reset/build.log 2>&1 \
 	  || { rm -f $@; tail -n 40 $(GATE_BUILD)/reset/build.log; echo "gate-reset: build FAILED"; exit 1; }
 	@cat $(GATE_BUILD)/reset/build_time.txt
@@ -99,7 +101,7 @@ $(GATE_RESET_VVP): dv/gate/rpa_gate_reset_tb.sv $(GATE_MACROS) $(GATE_NETLIST) $
 gate-reset: $(GATE_RESET_VVP)
 	@rm -f $(GATE_BUILD)/reset/run.log
 	@if ! timeout $(GATE_RESET_TIMEOUT) $(GATE_TIME) -f "gate-reset run: %e s, peak %M kB" -o $(GATE_BUILD)/reset/run_time.txt \
-	    vvp -n $(GATE_RESET_VVP) > $(GATE_BUILD)/reset/run.log 2>&1; then \
+	    $(VVP) -n $(GATE_RESET_VVP) > $(GATE_BUILD)/reset/run.log 2>&1; then \
 	  tail -n 40 $(GATE_BUILD)/reset/run.log; echo "gate-reset: FAILED or timed out after $(GATE_RESET_TIMEOUT)"; exit 1; \
 	fi
 	@grep -q '^TEST gate_reset PASSED' $(GATE_BUILD)/reset/run.log || { tail -n 40 $(GATE_BUILD)/reset/run.log; echo "gate-reset: no pass line"; exit 1; }
