@@ -274,6 +274,49 @@ next job's block table before the last pages of the current job. A walker
 that takes one job at a time never hits it, and ``make coverage`` then
 reports it unhit.
 
+Gate-level checks
+-----------------
+
+``make gate`` simulates the netlist that ``make synth`` writes, or the one
+that ``GATE_NETLIST`` names, with the macro models of ``rtl/macros``. It runs
+outside the test command because its Verilator build takes about 20 minutes.
+A missing netlist or cell view, a build error, a time-out or a mismatch
+fails the target.
+
+- One job. ``rpa_gate_tb_top`` has one engine copy, built from the netlist,
+  with the memory model and scoreboard of the top-level testbench. It runs
+  one normalized FP8 job (d = 128, G = 3, tokens 5 to 44) with random
+  backpressure and reordering on the read port, and the scoreboard checks
+  every output byte, the status and the NaN flag against the reference
+  model. Verilator reads every standard cell as its Liberty function,
+  written by ``dv/gate/inline_cells.py``, because inlining 450,000 cell
+  modules takes Verilator longer than the whole run.
+- Reset from an unknown state. Icarus Verilog runs the netlist with the
+  platform's Verilog cell views and nothing initialized. ``rst_n`` is held
+  low for five edges with every input known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - check
+   * - in reset, from the second cycle
+     - every control output known, and ``s_apb_pready``,
+       ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``,
+       ``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` low
+   * - first cycle after reset
+     - an ``ID`` read starts and returns 0x5250_4131 without ``PSLVERR``
+   * - after reset
+     - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``REFUSED``, the counters and every
+       ``JOB_STATUS`` read zero, and ``QUEUE`` shows no occupied entry and
+       is not full
+   * - every cycle after reset
+     - control outputs known, no read, write or interrupt, and
+       ``m_axi_rready`` high
+
+Both simulations are zero-delay with no SDF. Only one FP8 job runs at gate
+level, so BF16, partial, merge and error jobs are simulated on the RTL only.
+
 Mutants
 -------
 
