@@ -207,19 +207,21 @@ module rpa_value_acc
   logic [Bytes-1:0] neg_inf;
 
   // FORMAT FLAG COPIES
-  // Each token of the front end and each pair of rounding lanes has its own
+  // Each element of the front end and each pair of rounding lanes has its own
   // copy of the format flag, loaded like the flag itself, because one register
   // buffered to every load costs over a nanosecond. The blocks carry keep
   // because yosys merges flip-flops that share a D input.
-  logic [PageTokens-1:0] front_bf16;
+  logic [PageTokens-1:0][Pairs-1:0] front_bf16;
   logic [Pairs-1:0] round_bf16;
   logic job_bf16;
 
   assign job_bf16 = rst_n && (compute_job.desc.fmt == FMT_BF16);
 
   for (genvar token = 0; token < PageTokens; token++) begin : g_front_flag
-    (* keep *)
-    always_ff @(posedge clk) front_bf16[token] <= job_bf16;
+    for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
+      (* keep *)
+      always_ff @(posedge clk) front_bf16[token][pair] <= job_bf16;
+    end
   end
 
   for (genvar pair = 0; pair < Pairs; pair++) begin : g_round_flag

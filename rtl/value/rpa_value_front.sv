@@ -10,7 +10,7 @@ module rpa_value_front
     localparam int unsigned LimitWidth = 11
 ) (
     input logic clk,
-    input logic [PageTokens-1:0] bf16,  // one copy per token
+    input logic [PageTokens-1:0][Pairs-1:0] bf16,  // one copy per element
 
     // STRIP AND HEAD, CAPTURED AT THE END OF THE READ CYCLE
     input logic  [StageReadWidth-1:0] values,
@@ -100,7 +100,7 @@ module rpa_value_front
           logic [7:0] byte_bits;
           lane = 2 * pair + high;
           byte_bits = element[8*high+:8];
-          if (bf16[token]) begin
+          if (bf16[token][pair]) begin
             field[token][lane] = (exponent == '0) ? 8'd1 : exponent;
             mantissa[token][lane] = (high == 1) ? {exponent != '0, fraction[6:4]} : fraction[3:0];
             value_sign[token][lane] = element[15];
@@ -164,7 +164,7 @@ module rpa_value_front
   for (genvar lane = 0; lane < Bytes; lane++) begin : g_reference
     if (lane % 2 == 0) begin : g_low
       assign key_reference_d[lane] = {1'b0, group_max[lane]}
-          + (bf16[0] ? ReferenceWidth'(LowByteShift) : '0);
+          + (bf16[0][0] ? ReferenceWidth'(LowByteShift) : '0);
     end else begin : g_high
       assign key_reference_d[lane] = {1'b0, group_max[lane]};
     end
@@ -178,7 +178,7 @@ module rpa_value_front
 
   for (genvar lane = 0; lane < Bytes; lane++) begin : g_limit
     assign limit_d[lane] = LimitWidth'(group_max[lane])
-        - (bf16[0] ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias));
+        - (bf16[0][0] ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias));
   end
 
   // LANE PRODUCTS
