@@ -36,12 +36,15 @@ queue order:
   oldest has issued every block-table burst, and nothing else;
 - no read of a job two or more places behind the oldest is accepted.
 
-A job whose read error has been issued may drop the rest of its bursts, so
-it stops holding back the jobs behind it. Once a later job has read past it,
-it may not read again. We count a descriptor-error job as a place in the
-queue, because the specification speaks of the next job without exception.
-A block table of the job behind a descriptor error is therefore refused
-while the job ahead of the error still owes reads.
+A job whose read error has been issued may drop the rest of its bursts, so it
+stops holding back the jobs behind it. Once a later job has read past it, it
+may not read again. Neighbouring pieces of a split sequence can share pages,
+so a burst that such a job still lists may be the next burst of a later job.
+The model gives it to the later job and reports the closed job only when no
+later job expects the burst. We count a descriptor-error job as a place in the
+queue, because the specification speaks of the next job without exception. A
+block table of the job behind a descriptor error is therefore refused while
+the job ahead of the error still owes reads.
 
 RAM read data
 -------------

@@ -396,10 +396,17 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
   *resp = 0;
 
   int oldest = -1;  // position of the oldest job that still owes reads
+  int closed = -1;  // position of the first closed job that expects this burst
   for (int position = 0; position < static_cast<int>(queue.size()); ++position) {
     Job &job = jobs[queue[position]];
     int c = next_match(job, addr, beats);
-    if (c < 0) {
+
+    // Neighbouring pieces of a split sequence share pages, so a closed job may
+    // still list the next burst of a later job. It is blamed only when no
+    // later job takes the burst.
+    bool closed_match = c >= 0 && (job.reads_closed || (c == CatTable && job.tables_closed));
+    if (closed_match && closed < 0) closed = position;
+    if (c < 0 || closed_match) {
       if (oldest < 0 && owes_any(job) && !job.read_failed) oldest = position;
       continue;
     }
@@ -407,12 +414,6 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
     char text[160];
     describe(job, text, sizeof text);
     const ExpectedBurst &e = job.bursts[job.by_category[c][job.next[c]]];
-    if (job.reads_closed || (c == CatTable && job.tables_closed)) {
-      printf("ERROR port %d: %s burst 0x%010" PRIx64 " after a later job has read past it\n", port,
-             CategoryNames[c], addr);
-      printf("  %s\n", text);
-      return 1;
-    }
     // A descriptor-error job reads nothing, so the job behind the oldest is
     // the next one in the queue that reads at all.
     bool next_reader = oldest >= 0 && position > oldest;
@@ -463,6 +464,16 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
       job.read_inject_outstanding = port_outstanding[port] - 1;
     }
     return 0;
+  }
+
+  if (closed >= 0) {
+    const Job &job = jobs[queue[closed]];
+    char text[160];
+    describe(job, text, sizeof text);
+    printf("ERROR port %d: %s burst 0x%010" PRIx64 " after a later job has read past it\n", port,
+           CategoryNames[next_match(job, addr, beats)], addr);
+    printf("  %s\n", text);
+    return 1;
   }
 
   if (oldest < 0) {

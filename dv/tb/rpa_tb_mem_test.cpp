@@ -26,6 +26,7 @@ constexpr uint64_t TableBytes = 0x1000;
 
 struct TestJob {
   int id = 0;
+  uint64_t base = 0;
   uint64_t table = 0;
   std::vector<rpa::Burst> reads;  // model issue order
   size_t next = 0;
@@ -34,11 +35,14 @@ struct TestJob {
 uint64_t next_region = 0x1'0000'0000;
 int failures = 0;
 
-// FP8, d = 128, G = 1 normalized job; a job sharing a block table passes its address
-TestJob make_job(uint32_t tok_begin, uint32_t tok_end, uint64_t shared_table = 0, uint32_t op = 0) {
-  uint64_t base = next_region;
-  next_region += JobRegion;
+// FP8, d = 128, G = 1 normalized job; a job sharing a block table passes its address, and a
+// piece of a split sequence passes the region of the piece before it
+TestJob make_job(uint32_t tok_begin, uint32_t tok_end, uint64_t shared_table = 0, uint32_t op = 0,
+                 uint64_t shared_base = 0) {
+  uint64_t base = shared_base != 0 ? shared_base : next_region;
+  if (shared_base == 0) next_region += JobRegion;
   TestJob job;
+  job.base = base;
   job.table = shared_table != 0 ? shared_table : base;
   if (shared_table == 0)
     for (uint32_t page = 0; page * 16 < tok_end; ++page)
@@ -227,6 +231,27 @@ void after_read_error() {
   expect(offer(first.reads[first.next]), false, name, "failed job's read after the next job's");
 }
 
+// Rows 2 and 3 share a burst, so the failed piece still lists the burst that
+// the next piece reads.
+void shared_burst_after_read_error() {
+  const char *name = "shared_burst_after_read_error";
+  start(name);
+  TestJob first = make_job(0, 3);
+  TestJob second = make_job(3, 6, 0, 0, first.base);
+  tb_job_inject_read(first.id, CatQuery, 0, RespSlverr, 0);
+  issue(first, name, "first table block");
+  int resp = 0;
+  expect(offer(first.reads[first.next], &resp), true, name, "query that fails");
+  ++first.next;
+  if (resp != RespSlverr) {
+    ++failures;
+    printf("FAIL %s: injected query response %d\n", name, resp);
+  }
+  issue(first, name, "page read after the failed query");
+  issue_rest(second, name, "next piece, shared burst included");
+  expect(offer(first.reads[first.next]), false, name, "failed piece's read after the next piece's");
+}
+
 }  // namespace
 
 int main() {
@@ -237,6 +262,7 @@ int main() {
   behind_descriptor_error();
   shared_table();
   after_read_error();
+  shared_burst_after_read_error();
   printf("%s: %d failed checks\n", failures == 0 ? "PASSED" : "FAILED", failures);
   return failures == 0 ? 0 : 1;
 }
