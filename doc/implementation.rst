@@ -38,8 +38,15 @@ platform default.
 - ``DONT_USE_CELLS`` is the platform list plus ``DFFHQx4``, so flip-flops
   map to ``DFFHQNx1``. The platform sets the list after the design config
   is read, so the line carries ``override``.
-- ``ADDER_MAP_FILE`` is empty, so adders keep the flow's Kogge-Stone carry
-  tree instead of becoming chains of full-adder cells.
+- ``ADDER_MAP_FILE`` names ``syn/adders.v``. The flow runs ``extract_fa``
+  on the generic netlist and maps every full adder it finds to an ``FAx1``
+  cell (0.20 um2, with an inverter on each output), which is where the
+  carry-save trees of the two arrays save most of their area. A full adder
+  with a constant input stays plain logic, because the platform's map would
+  use the half-adder cell, which is on the dont-use list. Adders written with
+  ``+`` keep the flow's Kogge-Stone carry tree. A ripple carry written out
+  bit by bit becomes a chain of ``FAx1`` cells, which is slower than the
+  gates it replaces, so such chains stay off the deep paths.
 - ``CORNER = WC`` maps and times at the slow corner (SS, 0.63 V, 100 C).
   ``CORNERS = WC BC`` loads the fast corner as well for hold checks in
   layout. Both corner library lists include the macro Liberty.
@@ -273,6 +280,172 @@ um2, while the amount of logic hardly changes. A variant with one comparison lev
 the Emax picked by three side-by-side comparisons was measured at 51,085
 um2 and +201 ps, which misses the margin by 21 ps, so the deeper split was
 kept.
+
+Area by structure
+-----------------
+
+We broke the two array units down by structure in ``make synth-unit`` runs
+that keep every submodule of the unit as a module of its own (a design
+config that includes ``syn/unit.mk`` and sets ``SYNTH_KEEP_MODULES``). Each
+kept module is then mapped for its own deepest path, and constants no longer
+cross module boundaries, so the kept total is larger than the unit
+synthesized as one module. The tables compare the structures, and the last
+row of each gives the unit as one module. Areas are in um2 at the slow
+corner, macros excluded. "Before" is the RTL of the previous release with
+the previous flow settings, "after" is the current RTL with the full-adder
+map.
+
+Score unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - before, um2
+     - before, flip-flops
+     - after, um2
+     - after, flip-flops
+   * - lanes (decode, products, alignment, stage 3 registers)
+     - 9,765
+     - 660
+     - 7,664
+     - 916
+   * - carry-save trees of the lanes
+     - 2,775
+     - 0
+     - 932
+     - 0
+   * - negative-lane count trees
+     - 623
+     - 0
+     - 251
+     - 0
+   * - stage 4 carry-save trees
+     - 628
+     - 0
+     - 271
+     - 0
+   * - exponent search with the stage 1 key row register
+     - 2,846
+     - 1,312
+     - 2,889
+     - 1,312
+   * - array registers and selects (key rows, Emax and flag copies, stage 4 adders)
+     - 1,171
+     - 2,560
+     - 1,150
+     - 2,549
+   * - query store control, row registers and selects
+     - 2,749
+     - 4,134
+     - 2,645
+     - 4,134
+   * - rounding (two halves)
+     - 349
+     - 330
+     - 323
+     - 160
+   * - scale multiply (two FP32 multipliers)
+     - 1,632
+     - 354
+     - 920
+     - 354
+   * - control and queues
+     - 123
+     - 147
+     - 123
+     - 147
+   * - total of the kept modules
+     - 22,661
+     - 9,497
+     - 17,168
+     - 9,572
+   * - the unit as one module (``make synth-unit``)
+     - 21,333
+     - not recorded
+     - 14,946
+     - 9,386
+
+Value accumulator (the alignment distances and exponent keys were modules of
+their own before and are part of their parent now, so they are grouped with
+it in both columns):
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - before, um2
+     - before, flip-flops
+     - after, um2
+     - after, flip-flops
+   * - alignment distances and shifters, signed rows, sum registers
+     - 6,439
+     - 624
+     - 7,343
+     - 624
+   * - lanes (operand and lane registers, decode, row select, specials, keys, group maxima, pack limits)
+     - 6,714
+     - 6,244
+     - 6,870
+     - 6,331
+   * - lane product adders and 3P
+     - 2,947
+     - 0
+     - 1,304
+     - 0
+   * - carry-save trees
+     - 4,461
+     - 0
+     - 1,371
+     - 0
+   * - accumulator update (scale_add)
+     - 2,754
+     - 1,264
+     - 2,793
+     - 1,264
+   * - rounding and normalization
+     - 1,843
+     - 1,152
+     - 1,663
+     - 728
+   * - P tile (rotation, write steering)
+     - 806
+     - 4
+     - 783
+     - 4
+   * - accumulator update control and operands
+     - 449
+     - 588
+     - 449
+     - 588
+   * - control (job, issue, lane pipeline, merge)
+     - 141
+     - 252
+     - 157
+     - 308
+   * - total of the kept modules
+     - 26,553
+     - 10,128
+     - 22,732
+     - 9,847
+   * - the unit as one module (``make synth-unit``)
+     - 19,571
+     - 10,058
+     - 17,904
+     - 9,784
+
+The breakdown before the changes pointed at the lanes, the carry-save trees
+and the query row registers. Two rounds of RTL changes with the previous
+flow settings (merged pipeline stages, fewer carry-save rows, query exponent
+fields read apart, rounding in two stages instead of four in the score unit
+and three in the value accumulator, no BF16 pair carry) moved neither unit
+by more than 2% in ``make synth-unit``, because every change that shortened
+a path let the area script map the rest of the unit faster. The saving came
+from mapping the full adders of the carry-save trees and multipliers to
+``FAx1`` cells (Flow settings). Carry chains written bit by bit then became
+slow ``FAx1`` chains, so the lane distance, the value keys and the pack
+limits use prefix adders, and the format flags of the value accumulator
+have registered copies per element.
 
 Worst paths
 -----------
