@@ -22,7 +22,7 @@ ORFS_FLAT = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
 
 SYNTH_REPORT = $(ORFS) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=1_3_report
 
-.PHONY: synth synth-report synth-unit synth-flat pnr flow-home
+.PHONY: synth synth-report synth-unit synth-flat pnr pnr-report flow-home
 
 flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -44,5 +44,30 @@ synth-flat: flow-home
 	$(ORFS_FLAT) synth
 	$(ORFS_FLAT) run RUN_SCRIPT=$(abspath syn/flat.tcl) RUN_LOG_NAME_STEM=1_3_flat
 
-pnr: flow-home
-	$(ORFS) route
+# LAYOUT
+# make pnr PNR_UNITS="rpa_cmd_frontend rpa_page_walker"
+PNR_UNITS ?= rpa_cmd_frontend rpa_page_walker rpa_kv_reader rpa_softmax rpa_merge_wb
+PNR_CORES ?= 2
+
+pnr_work = $(abspath $(or $(BUILD),build)/pnr_$(1))
+
+ORFS_PNR = RPA_UNIT=$(1) $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(abspath syn/unit.mk) \
+  WORK_HOME=$(call pnr_work,$(1)) \
+  FLOW_VARIANT=base \
+  NUM_CORES=$(PNR_CORES)
+
+PNR_SUMMARY = python3 syn/pnr_summary.py \
+  $(foreach unit,$(PNR_UNITS),$(unit)=$(call pnr_work,$(unit)))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(PNR_SUMMARY)
+
+pnr-report:
+	$(PNR_SUMMARY)
+
+# make pnr-rpa_softmax
+pnr-%: flow-home
+	@test -f syn/units/$*_syn.sv || { echo "no wrapper syn/units/$*_syn.sv"; exit 1; }
+	$(call ORFS_PNR,$*) finish
+	$(call ORFS_PNR,$*) run RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=6_corners

@@ -1,0 +1,33 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set report_file $::env(REPORTS_DIR)/6_corners.rpt
+set report [open $report_file.tmp w]
+
+# WORST SLACK PER CORNER
+puts $report [format "%-6s %12s %12s %12s %12s" corner setup_ps hold_ps setup_tns_ps hold_tns_ps]
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  set setup [sta::worst_slack_scene $scene max]
+  set hold [sta::worst_slack_scene $scene min]
+  set setup_tns [sta::total_negative_slack_scene_cmd $scene max]
+  set hold_tns [sta::total_negative_slack_scene_cmd $scene min]
+  puts $report [format "%-6s %12.1f %12.1f %12.1f %12.1f" $corner \
+    [sta::time_sta_ui $setup] [sta::time_sta_ui $hold] \
+    [sta::time_sta_ui $setup_tns] [sta::time_sta_ui $hold_tns]]
+}
+close $report
+
+# WORST PATHS
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    puts "== $corner $delay"
+    report_checks -corner $corner -path_delay $delay -format full_clock_expanded \
+      -fields {slew cap fanout}
+  }
+}
+
+file rename -force $report_file.tmp $report_file
