@@ -49,6 +49,16 @@ export SYNTH_KEEP_MODULES = \
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# Wider than the 2 um power-grid halo, because the register-file pins sit
+# in one dense M4 column on each long edge and need free tracks to escape.
+export MACRO_PLACE_HALO = 4 4
+
+# TIMING REPAIR
+# Hold is repaired 20 ps past zero at global routing, because nothing repairs
+# it after detailed routing and extraction moves short paths by a few ps.
+export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL          = $(RPA_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(RPA_ROOT)/syn/hold_buffers.tcl
 
 export NUM_CORES = 3
