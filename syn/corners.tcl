@@ -19,6 +19,19 @@ foreach corner $::env(CORNERS) {
     [sta::time_sta_ui $setup] [sta::time_sta_ui $hold] \
     [sta::time_sta_ui $setup_tns] [sta::time_sta_ui $hold_tns]]
 }
+
+# UNROUTED NETS
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set terms [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $terms > 1 && [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts $report "unrouted_nets $unrouted"
 close $report
 
 # WORST PATHS

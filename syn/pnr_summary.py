@@ -65,8 +65,12 @@ def read_corners(path):
     ]:
         raise ReportError(f"no corner table header in {path}")
     corners = {}
+    unrouted = None
     for number, line in enumerate(lines[1:], 2):
         fields = line.split()
+        if len(fields) == 2 and fields[0] == "unrouted_nets" and fields[1].isdigit():
+            unrouted = int(fields[1])
+            continue
         if len(fields) != 5:
             raise ReportError(f"cannot parse {path}:{number}: {line}")
         try:
@@ -76,7 +80,9 @@ def read_corners(path):
     for corner in (SETUP_CORNER,) + HOLD_CORNERS:
         if corner not in corners:
             raise ReportError(f"no {corner} row in {path}")
-    return corners
+    if unrouted is None:
+        raise ReportError(f"no unrouted net count in {path}")
+    return corners, unrouted
 
 
 # RUN TIME AND MEMORY
@@ -107,12 +113,14 @@ def summarize(unit, work):
     row["cells"] = int(read_metric(finish, "finish__design__instance__count__stdcell"))
     row["core"] = float(read_metric(finish, "finish__design__core__area"))
     row["util"] = read_utilization(log_dir / "6_report.log")
-    row["unrouted"] = int(
-        read_metric(log_dir / "5_2_route.json", "detailedroute__route__net__unrouted")
-    )
     row["drc"] = count_violations(report_dir / "5_route_drc.rpt")
+    drc_metric = int(read_metric(log_dir / "5_2_route.json", "detailedroute__route__drc_errors"))
+    if drc_metric != row["drc"]:
+        raise ReportError(
+            f"{unit}: {row['drc']} violations in the router report, {drc_metric} in its metrics"
+        )
 
-    corners = read_corners(report_dir / "6_corners.rpt")
+    corners, row["unrouted"] = read_corners(report_dir / "6_corners.rpt")
     row["setup_wc"] = corners[SETUP_CORNER][0]
     row["setup_bc"] = corners["BC"][0]
     row["hold_wc"] = corners["WC"][1]
