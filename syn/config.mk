@@ -50,6 +50,12 @@ export SYNTH_KEEP_MODULES = \
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
+# The reader's 40 macros with their halos fill three quarters of a core at
+# 40%, and the macro placer finds no tiling there, so the reader gets 30%.
+ifeq ($(RPA_UNIT),rpa_kv_reader)
+  export CORE_UTILIZATION = 30
+endif
+
 # Wider than the 2 um power-grid halo, because the register-file pins sit
 # in one dense M4 column on each long edge and need free tracks to escape.
 export MACRO_PLACE_HALO = 4 4
