@@ -61,8 +61,9 @@ endif
 export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
-# Hold is repaired 20 ps past zero at global routing, because nothing repairs
-# it after detailed routing and extraction moves short paths by a few ps.
+# Hold is repaired 20 ps past zero in clock tree synthesis and global
+# routing, because nothing repairs it after detailed routing and extraction
+# moves short paths by a few ps.
 export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL          = $(RPA_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(RPA_ROOT)/syn/hold_buffers.tcl
