@@ -339,7 +339,118 @@ register, the worst with 1,951 ps of slack.
 Layout
 ------
 
-``make pnr`` runs the stock flow to routing with the same config and SDC.
-At about 30,000 cells routed an hour, the full design is out of reach, so a
-release layout will run the array units at reduced size or unit by unit.
-That setup is not written yet.
+We lay out the units one at a time, each alone in its flat-port wrapper
+under ``syn/units`` and synthesized with the full-design settings.
+``make pnr`` takes every unit in ``PNR_UNITS`` through the stock flow to
+``finish``, runs ``syn/corners.tcl`` on the final database and prints one
+row per unit with ``syn/pnr_summary.py``. ``make pnr-<unit>`` lays out a
+single unit, and ``make pnr-report`` prints the rows again from earlier
+runs. Every layout runs on two threads (``PNR_CORES``), ``make -j2 pnr``
+runs two units at a time, and a unit works in ``pnr_<unit>`` under the
+build folder.
+
+The default list holds the five units under 40,000 cells. The score unit
+and the value accumulator will be added to ``PNR_UNITS`` once their
+redesign is in.
+
+A unit passes when every net is routed, the detailed router leaves no
+violation, and neither setup nor hold slack after extraction is negative at
+WC or BC, with ``syn/constraint.sdc`` as it is. The flow's own report gives
+the worst slack over both corners together, so ``syn/corners.tcl`` reads
+the extracted parasitics, writes the worst slack of each corner and counts
+the nets that have no wire (``6_corners.rpt`` in the reports folder). The
+summary exits with an error when a unit misses the rule or when a report, a
+section or a line is missing or cannot be parsed.
+
+The layout settings are in ``syn/config.mk``, after the synthesis settings:
+
+- ``CORE_UTILIZATION = 40`` and ``PLACE_DENSITY = 0.60``. The utilization
+  includes the macros. The reader runs at 30%, because its 40 macros and
+  their halos leave the macro placer no tiling at 40%.
+- ``MACRO_PLACE_HALO = 4 4``, wider than the 2 um halo of the power grid.
+  The register files have a dense column of M4 pins along each long edge,
+  and the halo keeps tracks free for them.
+- ``HOLD_SLACK_MARGIN = 20``. Hold is repaired to +20 ps in clock tree and
+  global routing, because nothing repairs it after detailed routing.
+- ``syn/hold_buffers.tcl`` raises the resizer's cap on new buffers from 20%
+  to 60% of the instances (see below).
+
+Hold at the ports
+~~~~~~~~~~~~~~~~~
+
+After clock tree synthesis the clock reaches the registers and macros of
+the page walker 120 to 240 ps after the clock port at WC, while the SDC
+lets an input change 50 ps after the edge. Every input bit that is
+captured therefore needs a chain of hold buffers about one insertion delay
+long, and the chain must cover both corners. The page walker writes the
+256-bit table read data straight into its macros, which need 50 ps of
+hold, and took 5,777 hold buffers. With the resizer's default cap it
+stopped at 3,413 buffers and -77 ps, so the cap is raised for every unit.
+The front end took 818.
+
+Results
+~~~~~~~
+
+``make pnr-report`` printed the figures below from the runs of ``make
+pnr-<unit>``. Slacks are in ps after extraction, areas in um2. The cell
+count is taken after layout and includes tap cells, tie cells and the
+buffers added by the flow. The run time adds up the flow steps from
+synthesis to the corner report, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - core area
+     - utilization
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - router violations
+     - unrouted nets
+     - run time
+     - peak memory
+     - result
+   * - ``rpa_cmd_frontend``
+     - 11,131
+     - 6,618
+     - 43.0%
+     - +425.0
+     - +683.1
+     - +76.9
+     - +15.9
+     - 0
+     - 0
+     - 0.65 h
+     - 3.7 GB
+     - pass
+   * - ``rpa_page_walker``
+     - 22,828
+     - 6,565
+     - 49.0%
+     - +574.1
+     - +1,077.4
+     - +52.7
+     - +22.4
+     - 0
+     - 0
+     - 0.99 h
+     - 5.2 GB
+     - pass
+
+The reader does not route. Its clock tree puts the clock at the
+registers up to about 500 ps and at the macros up to 550 ps after the
+clock port at WC, in a core of 43,000 um2. The macro branch alone has an
+average sink wire of 295 um, so even the registered reorder-buffer data
+needs hold buffers in front of its macros. Clock tree synthesis inserted
+12,203 hold buffers and left +12.9 ps of setup slack on the path from the
+issue state to ``cmd_ready``. Global routing then stops with 272 overflows
+(GRT-0116) around the read data pins on the left edge, where the hold
+buffers crowd together. The next step is a shorter clock insertion delay
+for this unit, through the clock tree settings for macros or a placement of
+the macros near the clock root, and it has not been tried.
+
+The softmax and the merge and write-back unit have not been laid out to
+the end yet.
