@@ -452,5 +452,37 @@ buffers crowd together. The next step is a shorter clock insertion delay
 for this unit, through the clock tree settings for macros or a placement of
 the macros near the clock root, and it has not been tried.
 
-The softmax and the merge and write-back unit have not been laid out to
-the end yet.
+The softmax and the merge and write-back unit reached detailed routing
+but did not finish it. The figures below are from the flow's metrics after
+global routing, with the worst slack over both corners, and from the first
+pass of the detailed router. The softmax router was down to 354
+violations after its second pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - hold buffers in clock tree synthesis
+     - setup after global routing
+     - hold after global routing
+     - routing overflow
+     - violations after the first router pass
+   * - ``rpa_softmax``
+     - 1,257
+     - +134.7
+     - +20.6
+     - 0
+     - 4,622
+   * - ``rpa_merge_wb``
+     - 6,837
+     - +9.9
+     - +20.1
+     - 0
+     - not finished
+
+In the merge and write-back unit the worst setup path runs from the
+``head_tag`` input to the ``partial_ready`` output. The hold buffers that
+this input needs for its registers lie on that path too, and the two port
+delays leave it 889 ps, so little margin is left for routing. Taking
+``partial_ready`` from a register would remove the path from port to port.
+That changes the handshake and has not been done.
