@@ -439,6 +439,19 @@ synthesis to the corner report, on a machine shared with other jobs.
      - 0.99 h
      - 5.2 GB
      - pass
+   * - ``rpa_softmax``
+     - 31,970
+     - 9,255
+     - 42.0%
+     - +156.8
+     - +553.5
+     - +47.1
+     - +3.1
+     - 0
+     - 0
+     - 1.06 h
+     - 7.8 GB
+     - pass
 
 The reader does not route. Its clock tree puts the clock at the
 registers up to about 500 ps and at the macros up to 550 ps after the
@@ -452,11 +465,10 @@ buffers crowd together. The next step is a shorter clock insertion delay
 for this unit, through the clock tree settings for macros or a placement of
 the macros near the clock root, and it has not been tried.
 
-The softmax and the merge and write-back unit reached detailed routing
-but did not finish it. The figures below are from the flow's metrics after
-global routing, with the worst slack over both corners, and from the first
-pass of the detailed router. The softmax router was down to 354
-violations after its second pass.
+The merge and write-back unit reached detailed routing but did not finish
+it. The figures below are from the flow's metrics after global routing,
+with the worst slack over both corners, and from the first pass of the
+detailed router.
 
 .. list-table::
    :header-rows: 1
@@ -467,12 +479,6 @@ violations after its second pass.
      - hold after global routing
      - routing overflow
      - violations after the first router pass
-   * - ``rpa_softmax``
-     - 1,257
-     - +134.7
-     - +20.6
-     - 0
-     - 4,622
    * - ``rpa_merge_wb``
      - 6,837
      - +9.9
