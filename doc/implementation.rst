@@ -17,8 +17,8 @@ report step fails when a section is missing. ``make synth-unit UNIT=<unit>``
 does the same for one unit in its flat-port wrapper under ``syn/units``,
 against the unit's allocation. ``make synth-flat`` synthesizes the design
 with every unit flattened and traces the paths that leave the front end's
-descriptor store (see Descriptor path below). ``make pnr`` carries the full run on through
-floorplan, placement, clock tree and routing. The targets need
+descriptor store (see Descriptor path below). ``make pnr`` lays out units
+one at a time (see Layout below). The targets need
 ``FLOW_HOME`` to point at the flow scripts, and none writes outside
 ``build``.
 
@@ -54,8 +54,8 @@ platform default.
   report splits by unit. Everything inside a unit is flattened.
 - ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*`` are needed
   because the macros are abstracts with no layout.
-- ``CORE_UTILIZATION = 40`` and ``PLACE_DENSITY = 0.60`` are starting values
-  for layout. They have not been tried yet.
+- The layout settings follow the synthesis settings in the same file (see
+  Layout below).
 
 No array outside the RAM wrapper is inferred as a memory, so the flow's
 default limit of 4,096 bits stands. The report lists every inferred array
@@ -565,7 +565,10 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. Slacks are in ps after extraction, areas in um2. The cell
+pnr-<unit>``. These layouts were synthesized before ``ADDER_MAP_FILE``
+named the full-adder map, so their netlists are not those of the current
+settings, and they have not been run again. Slacks are in ps after
+extraction, areas in um2. The cell
 count is taken after layout and includes tap cells, tie cells and the
 buffers added by the flow. The run time adds up the flow steps from
 synthesis to the corner report, on a machine shared with other jobs.
@@ -665,3 +668,7 @@ this input needs for its registers lie on that path too, and the two port
 delays leave it 889 ps, so little margin is left for routing. Taking
 ``partial_ready`` from a register would remove the path from port to port.
 That changes the handshake and has not been done.
+
+The score unit and the value accumulator have not been laid out. They are
+far past 40,000 cells, and a layout at reduced size needs their lane count
+as a parameter, which the RTL does not have yet.
