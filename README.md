@@ -59,7 +59,8 @@ a long sequence can be split across several copies of the engine.
 | `dv/model/` | bit-exact C++ reference model, DPI exports, float64 accuracy check |
 | `dv/tb/`, `dv/tests/` | top-level testbench and tests |
 | `dv/unit/` | unit testbenches |
-| `dv/formal/` | SymbiYosys proof of the reorder buffer |
+| `dv/formal/` | SymbiYosys proofs of the reorder buffer and the staging ring |
+| `dv/gate/` | gate-level checks of the synthesized netlist |
 | `dv/coverage/` | coverage build, cover points, exclusions |
 | `dv/mutants/` | table of deliberate test bugs, its draw script and runner |
 | `doc/` | interface, numerics, microarchitecture, verification plan, review table, known issues |
@@ -81,8 +82,14 @@ staging-ring proofs, `coverage` the coverage build and cover points, and
 `mutants` the table of deliberate test bugs. `make synth` (about half an
 hour) synthesizes and times the full design, `make synth-unit
 UNIT=rpa_score_unit` one unit alone (minutes), and `make synth-flat` the
-flattened design with a trace of the descriptor store outputs.
-Verilator 5.052, slang, Yosys
+flattened design with a trace of the descriptor store outputs. `make pnr`
+lays out the front end, the page walker, the KV read engine, the softmax and
+the merge and write-back unit whole, each alone in its wrapper, and prints a
+row per unit; the score unit and the value accumulator are not laid out yet.
+`make gate` runs one job on the synthesized netlist under Verilator and a
+reset from an unknown state under Icarus Verilog 13 (about half an hour).
+Every testbench also builds on the macro tiles and models with
+`RAM_VIEW=macros`. Verilator 5.052, slang, Yosys
 0.69 with `read_slang`, SymbiYosys, Python 3 with NumPy and ml-dtypes 0.6.0
 are needed; `.ci/run` installs the Python package.
 
@@ -90,11 +97,11 @@ are needed; `.ci/run` installs the Python package.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.5% / 98.3% / 98.2% / 98.0% | `make top-perf_port` |
-| read port busy, stream of 64 back-to-back 64-token jobs, FP8, d = 128, G = 4 | none | 98.0% | `make top-perf_port` |
-| score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.4% | `make top-perf_mult` |
-| score multipliers busy, FP8, d = 64, G = 8 | none | 88.3% (first version 87.7%) | `make top-perf_mult` |
-| score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.8% and 92.9% | `make top-perf_mult` |
+| read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.50% / 98.35% / 98.18% / 98.01% | `make top-perf_port` |
+| read port busy, stream of 64 back-to-back 64-token jobs, FP8, d = 128, G = 4 | none | 97.98% | `make top-perf_port` |
+| score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.38% | `make top-perf_mult` |
+| score multipliers busy, FP8, d = 64, G = 8 | none | 88.34% (first version 87.7%) | `make top-perf_mult` |
+| score multipliers and read port busy, BF16, d = 128, G = 8 | none | 93.03% and 93.17% | `make top-perf_mult` |
 | output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
 | output elements beyond 4 BF16 ulp | none | none | same |
 | standard-cell area, macros excluded | under 50,000 um2 | 53,402 um2 (missed, see known issues) | `make synth` |
