@@ -14,9 +14,9 @@ set units {
   u_cmd_frontend rpa_cmd_frontend 1000
   u_page_walker  rpa_page_walker  2000
   u_kv_reader    rpa_kv_reader    4500
-  u_score_unit   rpa_score_unit   13500
+  u_score_unit   rpa_score_unit   18500
   u_softmax      rpa_softmax      5500
-  u_value_acc    rpa_value_acc    15500
+  u_value_acc    rpa_value_acc    17500
   u_merge_wb     rpa_merge_wb     4500
 }
 set area_budget 50000
