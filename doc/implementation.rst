@@ -132,10 +132,13 @@ Results
 -------
 
 ``make synth`` with the settings above gave the figures below. Yosys took
-27 minutes, and the design has 495,465 standard cells, of which 30,681 are
-flip-flops (all ``DFFHQNx1``, 8,947 um2), and 79 macros. Areas are from the
-slow-corner Liberty, in um2, macros excluded. The column "first version"
-is the first synthesis, before the units were rebuilt for area.
+35 minutes on a shared machine, and the design has 413,425 standard cells
+and 79 macros. Areas are from the slow-corner Liberty, in um2, macros
+excluded. The allocation of the total is the requirement, and those of the
+units are our own split of it. The column "previous" is the previous
+release, before the full-adder map and the rework of the two arrays, and
+"first version" is the first synthesis, before the units were rebuilt for
+area.
 
 .. list-table::
    :header-rows: 1
@@ -145,62 +148,117 @@ is the first synthesis, before the units were rebuilt for area.
      - area
      - of which flip-flops
      - allocation
+     - previous
      - first version
    * - ``rpa_cmd_frontend``
-     - 6,882
-     - 805
+     - 6,883
+     - 796
      - 278
      - 1,000
+     - 805
      - 737
    * - ``rpa_page_walker``
-     - 14,210
-     - 1,664
+     - 12,293
+     - 1,453
      - 472
      - 2,000
+     - 1,664
      - 1,620
    * - ``rpa_kv_reader``
-     - 25,485
-     - 3,194
+     - 25,282
+     - 3,179
      - 1,366
      - 4,500
+     - 3,194
      - 4,117
    * - ``rpa_score_unit``
-     - 205,717
+     - 140,573
+     - 14,924
+     - 2,737
+     - 18,500
      - 21,575
-     - 2,739
-     - 13,500
      - 33,820
    * - ``rpa_softmax``
-     - 29,049
-     - 3,417
+     - 28,315
+     - 3,189
      - 734
      - 5,500
+     - 3,417
      - 5,058
    * - ``rpa_value_acc``
-     - 183,127
+     - 170,813
+     - 17,935
+     - 2,853
+     - 17,500
      - 19,509
-     - 2,933
-     - 15,500
      - 43,313
    * - ``rpa_merge_wb``
-     - 30,994
-     - 3,238
+     - 29,265
+     - 3,031
      - 425
      - 4,500
+     - 3,238
      - 14,911
    * - total
-     - 495,465
-     - 53,402
-     - 8,947
+     - 413,425
+     - 44,506
+     - 8,865
      - 50,000
+     - 53,402
      - 103,577
 
-The design is 3,402 um2 (7%) over the budget. The score unit and the value
-accumulator are over their allocations by 8,075 and 4,009 um2, and the
-other five units are within theirs. Setup at the slow corner, before
-placement, passes with a worst slack of +406 ps on data paths and +627 ps
-from ``rst_n``, so every path keeps the 222 ps margin. These figures have
-no wire parasitics and an ideal clock.
+The design is 5,494 um2 (11%) under the budget. The value accumulator is
+435 um2 over its allocation and the other units are within theirs. Setup at
+the slow corner, before placement, passes with a worst slack of +268 ps on
+data paths and +656 ps from ``rst_n``, so every path keeps the 222 ps
+margin. These figures have no wire parasitics and an ideal clock.
+
+``make synth-unit`` gives each unit alone in its wrapper, where every port
+carries the 30% port delay of the SDC. Some worst paths of these runs start
+at a port and are slower than in the full design, where the same input
+comes from a register or a macro (218 ps clock to output).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - area
+     - worst slack, internal path
+     - worst slack, port path
+   * - ``rpa_cmd_frontend``
+     - 790
+     - +1,770
+     - +875
+   * - ``rpa_page_walker``
+     - 1,695
+     - +1,175
+     - +664
+   * - ``rpa_kv_reader``
+     - 3,197
+     - +598
+     - +863
+   * - ``rpa_score_unit``
+     - 14,946
+     - +260
+     - +270
+   * - ``rpa_softmax``
+     - 3,430
+     - +724
+     - +513
+   * - ``rpa_value_acc``
+     - 17,904
+     - +282
+     - +17
+   * - ``rpa_merge_wb``
+     - 3,268
+     - +671
+     - +406
+
+The five smaller units were run on the RTL and flow settings of the
+previous release (their RTL is unchanged since, apart from the front end's
+store read in every offer cycle), so their rows do not include the
+full-adder map. The two array units were run on the current RTL and
+settings.
 
 The score array holds its own registered copies of the format flags, one
 per group of two to four lanes, and of the Emax of each 16-lane block. Each
@@ -258,10 +316,18 @@ revisions of the RTL:
      - ``ABC_AREA = 1``, flip-flops on ``DFFHQNx2``
      - 49,730
      - -19 ps
-   * - C (kept)
+   * - C
      - ``ABC_AREA = 1``, flip-flops on ``DFFHQNx1``
      - 53,402
      - +406 ps
+   * - D (kept)
+     - C with ``syn/adders.v`` as ``ADDER_MAP_FILE``
+     - 44,506
+     - +268 ps
+   * - C
+     - ``make synth-flat``, every unit flattened
+     - 67,379
+     - +215 ps
 
 The area script with ``DFFHQNx1`` flip-flops is the smallest setting, and
 it is kept. The flip-flop choice does not move the worst path, which lies
@@ -280,6 +346,34 @@ um2, while the amount of logic hardly changes. A variant with one comparison lev
 the Emax picked by three side-by-side comparisons was measured at 51,085
 um2 and +201 ps, which misses the margin by 21 ps, so the deeper split was
 kept.
+
+The flat netlist of revision C is 26% larger than the hierarchical one and
+misses the margin, so ``make synth`` keeps the units as modules. Revision D
+is the current RTL with the full-adder map. On the way there the two array
+units were measured alone (``make synth-unit``), in um2 and ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - score unit
+     - value accumulator
+   * - reworked RTL, previous settings
+     - 21,358, +242
+     - 19,964, +385
+   * - the platform's adder map (half-adder cells included)
+     - 14,456, -590
+     - 16,873, -1,874
+   * - ``syn/adders.v``
+     - 14,581, -161
+     - 17,309, -1,312
+   * - current RTL (prefix adders on the deep paths, more carry-save rows
+       out of the score lanes, flag copies)
+     - 14,946, +260
+     - 17,904, +282
+
+The slacks of the value accumulator are those of its internal paths (see
+Results).
 
 Area by structure
 -----------------
@@ -459,43 +553,36 @@ The ten worst paths with distinct start and end registers, from the
    * - slack
      - depth
      - from, to
-   * - +406
-     - 48
-     - value accumulator format register to a key reference of the
-       exponent search (``rpa_value_front.sv``)
-   * - +450
-     - 42
-     - value partial leading-zero count to its normalized partial
-       (``rpa_value_round.sv``)
-   * - +502
-     - 45
-     - accumulator update operand to its sum (``rpa_fp32_scale_add.sv``)
-   * - +528
-     - 41
-     - score row flag copy to a lane tree row (``rpa_score_lanes.sv``)
-   * - +530
+   * - +268
+     - 56
+     - value accumulator lane multiple to its product (``rpa_value_front.sv``)
+   * - +285
+     - 47
+     - score format flag copy to a lane tree row (``rpa_score_lanes.sv``)
+   * - +304
      - 50
-     - score group maximum to a block Emax register
-       (``rpa_score_array.sv``)
-   * - +561
-     - 37
-     - score constant injection to the scale multiplier carry row
-       (``rpa_fp32_mul.sv``)
-   * - +591
-     - 10
-     - softmax exponent valid to a P tile write mask (``rpa_value_tile.sv``)
-   * - +596
+     - value format flag copy to a pack limit (``rpa_value_front.sv``)
+   * - +344
+     - 36
+     - value group reference to an aligned sum (``rpa_value_align.sv``)
+   * - +370
+     - 44
+     - write-back lane operand to its aligned product (``rpa_wb_lanes.sv``)
+   * - +413
+     - 45
+     - score constant injection to the scale multiplier sum row (``rpa_fp32_mul.sv``)
+   * - +421
      - 42
-     - score job constant to the second scale multiplier
-       (``rpa_fp32_mul.sv``)
-   * - +598
-     - 11
-     - K staging write offset to a V staging macro write
-       (``rpa_kv_reader_stage.sv``)
-   * - +603
-     - 41
-     - value partial limit to its normalized partial
-       (``rpa_value_round.sv``)
+     - score negative-lane count to the exact sum (``rpa_score_array.sv``)
+   * - +489
+     - 43
+     - score job constant to the scale multiplier carry row (``rpa_fp32_mul.sv``)
+   * - +497
+     - 46
+     - value rounding flag copy to a leading-zero count (``rpa_value_round.sv``)
+   * - +511
+     - 35
+     - softmax exponent offset to its square (``rpa_softmax_exp.sv``)
 
 Descriptor path
 ---------------
@@ -505,9 +592,10 @@ register, so no store macro output reaches the staging rings in the cycle
 it is read. A flat run of the first version had failed on that path.
 ``make synth-flat`` checks it on a netlist with every unit flattened: it
 follows every timing path through the 128 output pins of the compute-side
-store macros and fails if one ends outside the front end. On the current
-RTL all of them (118 endpoints) end at the front end's ``compute_job``
-register, the worst with 1,951 ps of slack.
+store macros and fails if one ends outside the front end, and it prints the
+area and worst slack of the flat netlist. On revision C all of them (118
+endpoints) end at the front end's ``compute_job`` register, the worst with
+1,951 ps of slack.
 
 Layout
 ------
