@@ -11,42 +11,34 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - Standard-cell area is 53,402 um2 against 50,000
-     - Measured by ``make synth`` with the flow's area script and
-       ``DFFHQNx1`` flip-flops, the smallest setting that keeps 222 ps of
-       slack (+406 ps). Two attempts were made: the rebuild of the score
-       unit, the value accumulator, the staging rings and the write-back
-       (52,854 um2 with +313 ps, a margin that did not hold on the next
-       revision), then the flip-flop choice, three-entry reader beat queues
-       and the score array's timing work. The smallest area measured is
-       49,272 um2, on the revision before the timing work, with -19 ps. The
-       area script maps each unit for the delay of its own deepest path, so
-       the 4,600 um2 that the score unit gained when its deepest path was
-       cut to meet the margin came from faster mapping of the lanes, not
-       from new logic (Raipur-ATTN implementation, Settings measured). The
-       score unit and the value accumulator are over their allocations
-       (next two items), and the other five units meet theirs.
-   * - Score unit over its allocation
-     - 21,575 um2 in ``make synth`` against 13,500.
-       ``make synth-unit UNIT=rpa_score_unit`` gives 21,333 um2 with every
-       internal path above +500 ps. The lanes take about 8,100 um2 at the
-       area-oriented mapping of the earlier revision, the two 2,048-bit
-       query row registers and their selects about 2,800, and the exponent
-       search about 2,100. A variant with a one-level first stage of the
-       exponent search came to 19,258 um2 in the full design but missed the
-       margin by 21 ps.
    * - Value accumulator over its allocation
-     - 19,509 um2 in ``make synth`` against 15,500. Three unit runs of an
-       earlier revision gave 22,278, 21,884 and 22,759 um2. Each of the 128
-       lanes forms a 22 x 4-bit product and shifts it over a 34-bit window
-       before a carry-save tree, about 140 um2 a lane. Narrower lane
-       products would change the numerics and the accuracy figures, so
-       they were not taken.
-   * - Layout and gate-level checks not run
-     - ``make pnr`` (routing, DRC, setup and hold at both corners) has not
-       been run, and the synthesized netlist has not been simulated from X
-       in Icarus. The setup slack figures are from synthesis without wire
-       parasitics.
+     - 17,935 um2 in ``make synth`` against the 17,500 um2 of our own split
+       of the budget. The design as a whole is 44,506 um2 against 50,000,
+       and the score unit is 3,576 um2 under its allocation. The value
+       lanes carry a 26-bit ripple product adder per lane, which maps to a
+       chain of ``FAx1`` cells and keeps the unit's deepest path at +268 ps.
+   * - Layout not complete
+     - ``make pnr`` lays out the front end, the page walker and the
+       softmax with every net routed, no router violation and no negative
+       setup or hold slack at WC and BC. The KV read engine stops in global
+       routing (272 overflows next to its read data pins, where 12,203 hold
+       buffers crowd), because its clock reaches the macros up to 550 ps
+       after the port. The detailed router of the merge and write-back unit
+       ran out of memory on a shared machine in its first pass. These five
+       layouts were synthesized before the full-adder map and have not been
+       run again. The score unit and the value accumulator have not been
+       laid out, because a layout at reduced size needs their lane count as
+       a parameter, which the RTL does not have yet.
+   * - Gate-level checks cover one FP8 job
+     - ``make gate`` runs one normalized FP8 job on the synthesized netlist
+       and a reset from an unknown state, both zero-delay without SDF. BF16,
+       partial, merge and error jobs run on the RTL only.
+   * - Memory model cannot tell two jobs apart on one burst
+     - An AR carries no job tag, so when a job closed by a read error still
+       lists the burst that a later job reads next (neighbouring pieces of a
+       split sequence share pages), the model gives the burst to the later
+       job. A closed job that read exactly that burst again would not be
+       caught.
    * - Accuracy bound has no guarantee for arbitrary cancellation
      - The error of an output element is the per-token error of its
        probabilities and scores times its cancellation ratio. At ratios

@@ -104,9 +104,10 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 93.03% and 93.17% | `make top-perf_mult` |
 | output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
 | output elements beyond 4 BF16 ulp | none | none | same |
-| standard-cell area, macros excluded | under 50,000 um2 | 53,402 um2 (missed, see known issues) | `make synth` |
-| worst setup slack at the slow corner, before placement | at least 222 ps | +406 ps | `make synth` |
-| paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
+| standard-cell area, macros excluded | under 50,000 um2 | 44,506 um2 | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | +268 ps | `make synth` |
+| paths from the descriptor store that leave the front end | none | none of 118 endpoints (previous release) | `make synth-flat` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | front end, page walker, softmax pass; KV read engine and merge and write-back do not finish; score unit and value accumulator not run (see known issues) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.9% after 9 listed exclusions, 94 of 94 cover points hit | `make coverage` |
