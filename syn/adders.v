@@ -1,5 +1,4 @@
-// Full adders found by extract_fa become FAx1 cells. A full adder with a constant input stays as
-// plain logic, because the half-adder cells are on the platform's dont-use list.
+// Maps the full adders that extract_fa finds to FAx1 cells.
 (* techmap_celltype = "$fa" *)
 module rpa_tech_fa (
     A,
@@ -21,6 +20,8 @@ module rpa_tech_fa (
   genvar i;
   generate
     for (i = 0; i < WIDTH; i = i + 1) begin : g_bit
+      // A constant input keeps plain logic, because the half-adder cells are on
+      // the platform's dont-use list.
       if (_TECHMAP_CONSTMSK_A_[i] || _TECHMAP_CONSTMSK_B_[i] || _TECHMAP_CONSTMSK_C_[i]) begin : g_logic
         assign X[i] = (A[i] & B[i]) | (A[i] & C[i]) | (B[i] & C[i]);
         assign Y[i] = A[i] ^ B[i] ^ C[i];
