@@ -110,8 +110,10 @@ are needed; `.ci/run` installs the Python package.
 | layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | front end, page walker, softmax pass; KV read engine and merge and write-back do not finish; score unit and value accumulator not run (see known issues) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
-| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.9% after 9 listed exclusions, 94 of 94 cover points hit | `make coverage` |
-| mutants killed | every one, at most 2 waived | 28 of 30 killed, 2 waived (M26, M37) | `make mutants` |
+| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.9% after 8 listed exclusions, 94 of 94 cover points hit | `make coverage` |
+| mutants killed | every one, at most 2 waived | 29 of 30 killed, 1 waived (M26) | `make mutants` |
+| one job on the synthesized netlist, checked against the model | pass | pass (1,266 cycles; Verilator build 1,153 s, 3.6 GB) | `make gate` |
+| control outputs and registers after a reset from an unknown state, netlist | pass | pass (Icarus build 125 s, 4.4 GB) | `make gate` |
 
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
