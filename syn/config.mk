@@ -65,7 +65,5 @@ export MACRO_PLACE_HALO = 4 4
 # routing, because nothing repairs it after detailed routing and extraction
 # moves short paths by a few ps.
 export HOLD_SLACK_MARGIN = 20
-export PRE_CTS_TCL          = $(RPA_ROOT)/syn/hold_buffers.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(RPA_ROOT)/syn/hold_buffers.tcl
 
 export NUM_CORES = 3
