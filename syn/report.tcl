@@ -11,13 +11,13 @@ set slack_margin 222
 
 # instance, unit, allocation in um2
 set units {
-  u_cmd_frontend rpa_cmd_frontend 1000
-  u_page_walker  rpa_page_walker  2000
-  u_kv_reader    rpa_kv_reader    4500
-  u_score_unit   rpa_score_unit   18500
-  u_softmax      rpa_softmax      5500
-  u_value_acc    rpa_value_acc    17500
-  u_merge_wb     rpa_merge_wb     4500
+  u_cmd_frontend rpa_cmd_frontend 850
+  u_page_walker  rpa_page_walker  1700
+  u_kv_reader    rpa_kv_reader    3250
+  u_score_unit   rpa_score_unit   17500
+  u_softmax      rpa_softmax      3450
+  u_value_acc    rpa_value_acc    18500
+  u_merge_wb     rpa_merge_wb     3300
 }
 set area_budget 50000
 set top_module rpa_top
