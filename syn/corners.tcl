@@ -32,6 +32,46 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted_nets $unrouted"
+
+# CLOCK INSERTION DELAY
+# Rising clock arrival at every register and macro clock pin, the latest
+# over the corners (WC) and the earliest (BC).
+foreach {corner delay} {WC max BC min} {
+  set flops {}
+  set macros {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set vertex [lindex [$pin vertices] 0]
+    set path [sta::vertex_worst_arrival_path_rf $vertex rise $delay]
+    if { $path == "NULL" } {
+      continue
+    }
+    set arrival [sta::time_sta_ui [$path arrival]]
+    if { [[[sta::sta_to_db_inst [$pin instance]] getMaster] isBlock] } {
+      lappend macros $arrival
+    } else {
+      lappend flops $arrival
+    }
+  }
+  if { [llength $flops] == 0 } {
+    error "no flip-flop clock pins with an arrival"
+  }
+  set flops [lsort -real $flops]
+  set median [lindex $flops [expr {[llength $flops] / 2}]]
+  set macro_max [expr {[llength $macros] ? [tcl::mathfunc::max {*}$macros] : 0.0}]
+  puts $report [format "insertion_ps %s %.1f %.1f %.1f %.1f %d %d" $corner \
+    [lindex $flops 0] $median [lindex $flops end] $macro_max [llength $flops] [llength $macros]]
+}
+
+# HOLD BUFFERS
+# The resizer names every buffer that it inserts for hold hold<N>, inside
+# the unit's hierarchy or at the wrapper.
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [string match hold* [lindex [split [$inst getName] /] end]] } {
+    incr hold_buffers
+  }
+}
+puts $report "hold_buffers $hold_buffers"
 close $report
 
 # WORST PATHS

@@ -14,6 +14,16 @@ class ReportError(Exception):
     pass
 
 
+# PARTNER CLOCK LATENCY OF THE SDC
+def read_partner_latency(path):
+    values = dict(
+        re.findall(r"^set (partner_latency_min|partner_latency_max) ([0-9.]+)$", read_text(path), re.MULTILINE)
+    )
+    if set(values) != {"partner_latency_min", "partner_latency_max"}:
+        raise ReportError(f"no partner latency range in {path}")
+    return float(values["partner_latency_min"]), float(values["partner_latency_max"])
+
+
 def read_text(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -65,11 +75,18 @@ def read_corners(path):
     ]:
         raise ReportError(f"no corner table header in {path}")
     corners = {}
-    unrouted = None
+    insertion = {}
+    counts = {}
     for number, line in enumerate(lines[1:], 2):
         fields = line.split()
-        if len(fields) == 2 and fields[0] == "unrouted_nets" and fields[1].isdigit():
-            unrouted = int(fields[1])
+        if len(fields) == 2 and fields[0] in ("unrouted_nets", "hold_buffers") and fields[1].isdigit():
+            counts[fields[0]] = int(fields[1])
+            continue
+        if len(fields) == 8 and fields[0] == "insertion_ps":
+            try:
+                insertion[fields[1]] = [float(value) for value in fields[2:6]]
+            except ValueError:
+                raise ReportError(f"cannot parse {path}:{number}: {line}")
             continue
         if len(fields) != 5:
             raise ReportError(f"cannot parse {path}:{number}: {line}")
@@ -80,9 +97,13 @@ def read_corners(path):
     for corner in (SETUP_CORNER,) + HOLD_CORNERS:
         if corner not in corners:
             raise ReportError(f"no {corner} row in {path}")
-    if unrouted is None:
-        raise ReportError(f"no unrouted net count in {path}")
-    return corners, unrouted
+    for corner in HOLD_CORNERS:
+        if corner not in insertion:
+            raise ReportError(f"no {corner} insertion delay in {path}")
+    for name in ("unrouted_nets", "hold_buffers"):
+        if name not in counts:
+            raise ReportError(f"no {name} count in {path}")
+    return corners, insertion, counts
 
 
 # RUN TIME AND MEMORY
@@ -120,7 +141,10 @@ def summarize(unit, work):
             f"{unit}: {row['drc']} violations in the router report, {drc_metric} in its metrics"
         )
 
-    corners, row["unrouted"] = read_corners(report_dir / "6_corners.rpt")
+    corners, insertion, counts = read_corners(report_dir / "6_corners.rpt")
+    row["unrouted"] = counts["unrouted_nets"]
+    row["hold_buffers"] = counts["hold_buffers"]
+    row["insertion"] = insertion[SETUP_CORNER]
     row["setup_wc"] = corners[SETUP_CORNER][0]
     row["setup_bc"] = corners["BC"][0]
     row["hold_wc"] = corners["WC"][1]
@@ -154,7 +178,8 @@ def main(arguments):
     header = (
         f"{'unit':<18} {'cells':>7} {'core_um2':>9} {'util_%':>6} "
         f"{'setup_WC':>9} {'setup_BC':>9} {'hold_WC':>8} {'hold_BC':>8} "
-        f"{'drc':>5} {'unrouted':>8} {'hours':>6} {'peak_GB':>7}  result"
+        f"{'drc':>5} {'unrouted':>8} {'clock_WC_ps':>23} {'hold_buf':>8} "
+        f"{'hours':>6} {'peak_GB':>7}  result"
     )
     rows = []
     errors = []
@@ -172,9 +197,25 @@ def main(arguments):
             f"{row['setup_wc']:>9.1f} {row['setup_bc']:>9.1f} "
             f"{row['hold_wc']:>8.1f} {row['hold_bc']:>8.1f} "
             f"{row['drc']:>5} {row['unrouted']:>8} "
+            f"{'/'.join(f'{value:.0f}' for value in row['insertion']):>23} {row['hold_buffers']:>8} "
             f"{row['seconds'] / 3600:>6.2f} {row['peak_kb'] / 1048576:>7.2f}  "
             f"{'pass' if row['pass'] else 'FAIL'}"
         )
+
+    # The range must bracket every unit's median insertion delay to flip-flops
+    try:
+        latency_min, latency_max = read_partner_latency(Path(__file__).parent / "constraint.sdc")
+        medians = [row["insertion"][1] for row in rows]
+        if medians:
+            print(
+                f"partner latency {latency_min:.0f} to {latency_max:.0f} ps, "
+                f"unit medians {min(medians):.0f} to {max(medians):.0f} ps at {SETUP_CORNER}"
+            )
+            if min(medians) < latency_min or max(medians) > latency_max:
+                errors.append("the partner latency range does not bracket the median insertion delays")
+    except ReportError as error:
+        errors.append(str(error))
+
     for error in errors:
         print(f"error: {error}", file=sys.stderr)
 
