@@ -32,6 +32,10 @@ lint:
 	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) --top rpa_top
 	$(SLANG) -q -F $(SIM_F) --top rpa_top
 
+# value accumulator wrapper at its reduced lane count
+	$(VERILATOR) --lint-only -Wall $(LINT_VLT) syn/units/rpa_value_acc_lint.vlt -F $(RTL_F) syn/units/rpa_value_acc_syn.sv --top-module rpa_value_acc_syn
+	$(SLANG) -q -F $(RTL_F) syn/units/rpa_value_acc_syn.sv --top rpa_value_acc_syn
+
 # ELABORATION
 elab:
 	mkdir -p $(BUILD)/elab

@@ -1,17 +1,19 @@
 // Accumulator access for write-back and the merge add path.
-interface rpa_acc_if;
+interface rpa_acc_if #(
+    parameter int unsigned RowDataWidth = rpa_pkg::DataWidth
+);
   import rpa_pkg::*;
 
   // ROW READ, data AccReadLatency cycles after ren
   logic                   ren;
   logic [AccRowWidth-1:0] raddr;
-  data_t                  rdata;
+  logic [RowDataWidth-1:0] rdata;
 
   // MERGE ADD: acc = fresh ? round(in * 2^-shift) : round(acc + in * 2^-shift)
   logic                   avalid;
   logic                   aready;
   logic [AccRowWidth-1:0] arow;
-  data_t                  adata;
+  logic [RowDataWidth-1:0] adata;
   shift_t                 ashift;
   logic                   afresh;
 

@@ -1,7 +1,10 @@
 // Value accumulator: probability tiles times V strips read from staging into FP32 accumulator rows.
 module rpa_value_acc
   import rpa_pkg::*;
-(
+#(
+    // A reduced count reads narrower strips and computes heads of dimension d * Lanes / 128.
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic               clk,
     input logic               rst_n,
           rpa_cjob_if.unit    compute_job,
@@ -11,8 +14,11 @@ module rpa_value_acc
           rpa_acc_if.owner    acc
 );
 
-  localparam int unsigned Bytes = StageWordWidth / 8;
+  localparam int unsigned Bytes = Lanes / PageTokens;
   localparam int unsigned Pairs = Bytes / 2;
+  localparam int unsigned ReadWidth = PageTokens * 8 * Bytes;
+  localparam int unsigned Elements = Bytes;  // accumulator elements of a row
+  localparam int unsigned RowDataWidth = 32 * Elements;
   localparam int unsigned Halves = 2;
   localparam int unsigned StripWidth = 5;  // up to 32 chunks of a BF16 row at d = 128
   localparam int unsigned KeyWidth = 9;
@@ -23,6 +29,19 @@ module rpa_value_acc
   localparam int unsigned LaneDepth = 5;  // issue to the accumulator read
   localparam int unsigned Flight = ScaleAddLatency + 1;
   localparam int unsigned HazardDepth = Flight;
+
+  // LANE COUNT
+  if ((Lanes < 2 * PageTokens) || (Lanes % (2 * PageTokens) != 0)) begin : g_lanes_illegal
+    $error("rpa_value_acc: %0d lanes, a multiple of %0d is needed", Lanes, 2 * PageTokens);
+  end
+
+  if (value_stage.ReadWidth != ReadWidth) begin : g_strip_illegal
+    $error("rpa_value_acc: %0d lanes read a %0d-bit strip", Lanes, ReadWidth);
+  end
+
+  if (acc.RowDataWidth != RowDataWidth) begin : g_row_illegal
+    $error("rpa_value_acc: %0d lanes fill a %0d-bit accumulator row", Lanes, RowDataWidth);
+  end
 
   // JOB
   // The descriptor fields are taken through a register. A job's first tile comes
@@ -229,7 +248,10 @@ module rpa_value_acc
     always_ff @(posedge clk) round_bf16[pair] <= job_bf16;
   end
 
-  rpa_value_front u_front (
+  rpa_value_front #(
+      .Lanes     (Lanes),
+      .LimitWidth(LimitWidth)
+  ) u_front (
       .clk          (clk),
       .bf16         (front_bf16),
       .values       (value_stage.rdata),
@@ -360,10 +382,12 @@ module rpa_value_acc
 
   // The adders' own valids are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [AccPerRow-1:0] result_valid;
+  logic [Elements-1:0] result_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  rpa_value_update u_update (
+  rpa_value_update #(
+      .Lanes(Lanes)
+  ) u_update (
       .clk          (clk),
       .rst_n        (rst_n),
       .bf16         (bf16),

@@ -2,9 +2,12 @@
 module rpa_value_acc_chk
   import rpa_pkg::*;
 #(
+    parameter int unsigned Lanes = NumLanes,
     parameter int unsigned LaneDepth = 5,
     parameter int unsigned Flight = ScaleAddLatency + 1,
-    parameter int unsigned Halves = 2
+    parameter int unsigned Halves = 2,
+    localparam int unsigned Elements = Lanes / PageTokens,
+    localparam int unsigned RowDataWidth = 32 * Elements
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,18 +42,18 @@ module rpa_value_acc_chk
     input logic  [ StageRowWidth-1:0] stage_addr,
 
     // ACCUMULATOR PORT
-    input logic                     acc_ren,
-    input logic                     acc_avalid,
-    input logic                     acc_aready,
-    input logic   [AccRowWidth-1:0] acc_arow,
-    input data_t                    acc_adata,
-    input shift_t                   acc_ashift,
-    input logic                     acc_afresh,
-    input logic                     acc_busy,
-    input logic                     acc_evalid,
-    input logic                     acc_eready,
-    input mark_e                    acc_emark,
-    input tag_t                     acc_etag,
+    input logic                      acc_ren,
+    input logic                      acc_avalid,
+    input logic                      acc_aready,
+    input logic   [ AccRowWidth-1:0] acc_arow,
+    input logic   [RowDataWidth-1:0] acc_adata,
+    input shift_t                    acc_ashift,
+    input logic                      acc_afresh,
+    input logic                      acc_busy,
+    input logic                      acc_evalid,
+    input logic                      acc_eready,
+    input mark_e                     acc_emark,
+    input tag_t                      acc_etag,
 
     // INTERNAL
     input logic                                    issue,
@@ -64,13 +67,13 @@ module rpa_value_acc_chk
     input logic [     Flight-1:0]                  flight_valid,
     input logic [     Flight-1:0][AccRowWidth-1:0] flight_row,
     input logic [     Flight-1:0][     Halves-1:0] flight_halves,
-    input logic [  AccPerRow-1:0]                  result_valid
+    input logic [   Elements-1:0]                  result_valid
 );
 
   localparam int unsigned MarkWidth = $bits(mark_e);
   localparam int unsigned TilePayload = MarkWidth + TagWidth + 1 + NumHeads * ShiftWidth + NumHeads;
   localparam int unsigned PagePayload = MarkWidth + TagWidth + StageSlotWidth + 2 * RowWidth;
-  localparam int unsigned AddPayload = AccRowWidth + DataWidth + ShiftWidth + 1;
+  localparam int unsigned AddPayload = AccRowWidth + RowDataWidth + ShiftWidth + 1;
   localparam int unsigned EndPayload = MarkWidth + TagWidth;
 
   // HANDSHAKES
@@ -207,7 +210,7 @@ module rpa_value_acc_chk
 
   add_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid == {AccPerRow{flight_valid[Flight-1]}});
+      result_valid == {Elements{flight_valid[Flight-1]}});
 
   // END EVENT
   // Jobs may follow each other with the compute job left active, so the end seen is
@@ -240,6 +243,7 @@ module rpa_value_acc_chk
 endmodule
 
 bind rpa_value_acc rpa_value_acc_chk #(
+    .Lanes    (Lanes),
     .LaneDepth(LaneDepth),
     .Flight   (Flight),
     .Halves   (Halves)

@@ -2,19 +2,21 @@
 module rpa_value_front
   import rpa_pkg::*;
 #(
-    localparam int unsigned Bytes = StageWordWidth / 8,  // FP8 elements of a chunk
+    parameter int unsigned Lanes = NumLanes,
+    parameter int unsigned LimitWidth,
+    localparam int unsigned Bytes = Lanes / PageTokens,  // FP8 elements of a chunk
     localparam int unsigned Pairs = Bytes / 2,  // BF16 elements of a chunk
+    localparam int unsigned ChunkWidth = 8 * Bytes,
     localparam int unsigned KeyWidth = 9,
     localparam int unsigned ReferenceWidth = KeyWidth + 1,
-    localparam int unsigned ProductWidth = ProbSigWidth + 4,
-    localparam int unsigned LimitWidth = 11
+    localparam int unsigned ProductWidth = ProbSigWidth + 4
 ) (
     input logic clk,
     input logic [PageTokens-1:0][Pairs-1:0] bf16,  // one copy per element
 
     // STRIP AND HEAD, CAPTURED AT THE END OF THE READ CYCLE
-    input logic  [StageReadWidth-1:0] values,
-    input prob_t [    PageTokens-1:0] probs,
+    input logic  [PageTokens*ChunkWidth-1:0] values,
+    input prob_t [           PageTokens-1:0] probs,
 
     // LANES AND GROUPS, ONE CYCLE AFTER THE CAPTURE
     output logic [PageTokens-1:0][         Bytes-1:0][ProductWidth-1:0] product,
@@ -35,7 +37,7 @@ module rpa_value_front
   localparam int unsigned Bf16LimitBias = 251;
 
   // OPERAND REGISTERS
-  logic [PageTokens-1:0][StageWordWidth-1:0] value_q;
+  logic [PageTokens-1:0][ChunkWidth-1:0] value_q;
   prob_t [PageTokens-1:0] prob_q;
 
   always_ff @(posedge clk) begin

@@ -2,54 +2,57 @@
 module rpa_value_update
   import rpa_pkg::*;
 #(
+    parameter int unsigned Lanes = NumLanes,
+    localparam int unsigned Elements = Lanes / PageTokens,
+    localparam int unsigned RowDataWidth = 32 * Elements,
     localparam int unsigned Flight = ScaleAddLatency + 1,
     localparam int unsigned Halves = 2,
-    localparam int unsigned HalfElems = AccPerRow / Halves
+    localparam int unsigned HalfElems = Elements / Halves
 ) (
     input logic clk,
     input logic rst_n,
     input logic bf16,
 
     // UPDATE REQUEST
-    input logic                     update_valid,
-    input logic                     update_read,    // the update needs the old row
-    input logic                     update_merge,   // shift applies to the merge input
-    input logic   [AccRowWidth-1:0] update_row,
-    input logic   [     Halves-1:0] update_halves,
-    input shift_t                   update_shift,
-    input data_t                    update_data,    // merge input
+    input logic                      update_valid,
+    input logic                      update_read,    // the update needs the old row
+    input logic                      update_merge,   // shift applies to the merge input
+    input logic   [ AccRowWidth-1:0] update_row,
+    input logic   [      Halves-1:0] update_halves,
+    input shift_t                    update_shift,
+    input logic   [RowDataWidth-1:0] update_data,    // merge input
 
     // PARTIALS, ONE CYCLE AFTER THE REQUEST
-    input fp32_t [AccPerRow-1:0] partials,
+    input fp32_t [Elements-1:0] partials,
 
     // WRITE-BACK READ PORT
     input  logic                    read_enable,
-    input  logic  [AccRowWidth-1:0] read_row,
-    output data_t                   read_data,
+    input  logic [ AccRowWidth-1:0] read_row,
+    output logic [RowDataWidth-1:0] read_data,
 
     // UPDATES IN FLIGHT
-    output logic [   Flight-1:0]                  flight_valid,
-    output logic [   Flight-1:0][AccRowWidth-1:0] flight_row,
-    output logic [   Flight-1:0][     Halves-1:0] flight_halves,
-    output logic [AccPerRow-1:0]                  result_valid
+    output logic [  Flight-1:0]                  flight_valid,
+    output logic [  Flight-1:0][AccRowWidth-1:0] flight_row,
+    output logic [  Flight-1:0][     Halves-1:0] flight_halves,
+    output logic [Elements-1:0]                  result_valid
 );
 
   localparam int unsigned WriteStage = Flight - 1;
-  localparam int unsigned HalfWidth = DataWidth / Halves;
+  localparam int unsigned HalfWidth = RowDataWidth / Halves;
   localparam fp32_t NegativeZero = 32'h8000_0000;
 
-  fp32_t [AccPerRow-1:0] ram_rdata;
-  fp32_t [AccPerRow-1:0] ram_wdata;
+  fp32_t [Elements-1:0] ram_rdata;
+  fp32_t [Elements-1:0] ram_wdata;
 
   logic operand_read;
   logic operand_merge;
   shift_t operand_shift;
-  fp32_t [AccPerRow-1:0] operand_data;
+  fp32_t [Elements-1:0] operand_data;
   logic read_pending;
 
-  fp32_t [AccPerRow-1:0] results;
-  logic [AccPerRow-1:0] keep_sign;
-  logic [ScaleAddLatency-1:0][AccPerRow-1:0] keep_sign_q;
+  fp32_t [Elements-1:0] results;
+  logic [Elements-1:0] keep_sign;
+  logic [ScaleAddLatency-1:0][Elements-1:0] keep_sign_q;
 
   // HALF-ROW BANKS
   // A BF16 update reads and writes only its own half, so the two halves of one row
@@ -114,9 +117,9 @@ module rpa_value_update
   end
 
   // SCALED ADDS
-  // A BF16 strip yields four partials on the even outputs, and both halves of the
-  // row take them. Only the half in the request is written.
-  for (genvar elem = 0; elem < AccPerRow; elem++) begin : g_add
+  // A BF16 strip yields a half row of partials on the even outputs, and both
+  // halves of the row take them. Only the half in the request is written.
+  for (genvar elem = 0; elem < Elements; elem++) begin : g_add
     fp32_t old_value;
     fp32_t partial;
     fp32_t new_value;
@@ -148,7 +151,7 @@ module rpa_value_update
   end
 
   always_comb begin
-    for (int elem = 0; elem < AccPerRow; elem++) begin
+    for (int elem = 0; elem < Elements; elem++) begin
       ram_wdata[elem] = results[elem]
           | (keep_sign_q[ScaleAddLatency-1][elem] ? NegativeZero : Fp32PosZero);
     end

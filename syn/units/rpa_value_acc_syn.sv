@@ -1,7 +1,11 @@
 // Flat-port wrapper of the value accumulator for synthesis on its own.
 module rpa_value_acc_syn
   import rpa_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = 32,
+    localparam int unsigned ReadWidth = 8 * Lanes,
+    localparam int unsigned RowDataWidth = 32 * (Lanes / PageTokens)
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        compute_job_active,
@@ -28,14 +32,14 @@ module rpa_value_acc_syn
     input  row_t                        page_last,
     output logic                        stage_ren,
     output logic   [ StageRowWidth-1:0] stage_addr,
-    input  logic   [StageReadWidth-1:0] stage_rdata,
+    input  logic   [     ReadWidth-1:0] stage_rdata,
     input  logic                        acc_ren,
     input  logic   [   AccRowWidth-1:0] acc_raddr,
-    output data_t                       acc_rdata,
+    output logic   [  RowDataWidth-1:0] acc_rdata,
     input  logic                        acc_avalid,
     output logic                        acc_aready,
     input  logic   [   AccRowWidth-1:0] acc_arow,
-    input  data_t                       acc_adata,
+    input  logic   [  RowDataWidth-1:0] acc_adata,
     input  shift_t                      acc_ashift,
     input  logic                        acc_afresh,
     output logic                        acc_busy,
@@ -48,8 +52,8 @@ module rpa_value_acc_syn
   rpa_cjob_if compute_job ();
   rpa_ptile_if prob_tiles ();
   rpa_page_if value_pages ();
-  rpa_stage_if value_stage ();
-  rpa_acc_if acc ();
+  rpa_stage_if #(.ReadWidth(ReadWidth)) value_stage ();
+  rpa_acc_if #(.RowDataWidth(RowDataWidth)) acc ();
 
   assign compute_job.active = compute_job_active;
   assign compute_job.tag = compute_job_tag;
@@ -105,7 +109,9 @@ module rpa_value_acc_syn
   assign acc_emark = acc.emark;
   assign acc_etag = acc.etag;
 
-  rpa_value_acc u_unit (
+  rpa_value_acc #(
+      .Lanes(Lanes)
+  ) u_unit (
       .clk        (clk),
       .rst_n      (rst_n),
       .compute_job(compute_job),

@@ -15,10 +15,12 @@ module tb_value;
   rpa_cjob_if compute_job ();
   rpa_ptile_if prob_tiles ();
   rpa_page_if value_pages ();
-  rpa_stage_if value_stage ();
-  rpa_acc_if acc ();
+  rpa_stage_if #(.ReadWidth(ReadWidth)) value_stage ();
+  rpa_acc_if #(.RowDataWidth(RowDataWidth)) acc ();
 
-  rpa_value_acc u_dut (
+  rpa_value_acc #(
+      .Lanes(Lanes)
+  ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .compute_job(compute_job),
@@ -456,7 +458,7 @@ module tb_value;
   // at row s * chunks + c. Only the bursts that cover the page's rows are written, so
   // the rest of the slot keeps what was there: power-up contents, an earlier page, or
   // NaN and infinity left by an earlier job.
-  logic [StageWordWidth-1:0] ring[StageMacros][StageRows];
+  logic [ChunkWidth-1:0] ring[StageMacros][StageRows];
   int page_job;
   int page_sent;
   int page_slot;
@@ -464,7 +466,7 @@ module tb_value;
   initial begin
     for (int macro = 0; macro < StageMacros; macro++) begin
       for (int row = 0; row < StageRows; row++) begin
-        ring[macro][row] = {$urandom, $urandom};
+        ring[macro][row] = ChunkWidth'({$urandom, $urandom});
       end
     end
   end
@@ -472,7 +474,7 @@ module tb_value;
   always @(posedge clk) begin
     if (value_stage.ren) begin
       for (int macro = 0; macro < StageMacros; macro++) begin
-        value_stage.rdata[StageWordWidth*macro+:StageWordWidth] <= ring[macro][value_stage.addr];
+        value_stage.rdata[ChunkWidth*macro+:ChunkWidth] <= ring[macro][value_stage.addr];
       end
     end
   end
@@ -495,7 +497,7 @@ module tb_value;
     end
     for (int token = first_token; token <= last_token; token++) begin
       for (int chunk = 0; chunk < chunks; chunk++) begin
-        logic [StageWordWidth-1:0] word;
+        logic [ChunkWidth-1:0] word;
         for (int index = 0; index < ChunkBytes; index++) begin
           word[8*index+:8] = page.bytes[token][ChunkBytes*chunk+index];
         end
@@ -518,7 +520,7 @@ module tb_value;
     for (int token = 0; token < PageTokens; token++) begin
       if (token >= first_token && token <= last_token) continue;
       for (int chunk = 0; chunk < chunks; chunk++) begin
-        logic [StageWordWidth-1:0] word;
+        logic [ChunkWidth-1:0] word;
         word = ring[(token+chunk)%StageMacros][slot*chunks+chunk];
         for (int index = 0; index < ChunkBytes; index++) begin
           page.bytes[token][ChunkBytes*chunk+index] = word[8*index+:8];
@@ -630,7 +632,7 @@ module tb_value;
         row = read_pipe_row[2];
         if (model.known[row]) begin
           rows_checked++;
-          for (int elem = 0; elem < AccPerRow; elem++)
+          for (int elem = 0; elem < RowElems; elem++)
           class_count[fp32_class(model.acc[row][elem])]++;
           if (acc.rdata !== model.row_data(row)) begin
             errors++;

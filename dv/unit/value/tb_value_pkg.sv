@@ -1,9 +1,20 @@
+`ifndef TB_VALUE_LANES
+`define TB_VALUE_LANES 128
+`endif
+
 package tb_value_pkg;
   import rpa_pkg::*;
 
+  // LANE COUNT
+  localparam int unsigned Lanes = `TB_VALUE_LANES;
+  localparam int unsigned ChunkBytes = Lanes / PageTokens;
+  localparam int unsigned ChunkWidth = 8 * ChunkBytes;
+  localparam int unsigned ReadWidth = PageTokens * ChunkWidth;
+  localparam int unsigned RowElems = ChunkBytes;  // accumulator elements of a row
+  localparam int unsigned RowDataWidth = 32 * RowElems;
+
   localparam int unsigned RowBytesMax = 256;
-  localparam int unsigned BurstBytesTotal = 256;
-  localparam int unsigned ChunkBytes = StageWordWidth / 8;
+  localparam int unsigned BurstBytesTotal = 256 * Lanes / NumLanes;
   localparam int unsigned ModelProbBits = 31;  // zero, nexp and sig, as the model's DPI reads them
   localparam int unsigned ModelProbVectorBits = PageTokens * ModelProbBits;
   localparam int unsigned ValueVectorBits = PageTokens * 16;
@@ -21,6 +32,7 @@ package tb_value_pkg;
   );
 
   typedef logic [AccRowWidth-1:0] acc_row_t;
+  typedef logic [RowDataWidth-1:0] row_data_t;
 
   // RANDOM DRAWS
   function automatic int unsigned pick(input int unsigned range);
@@ -100,9 +112,9 @@ package tb_value_pkg;
   endfunction
 
   // A chunk of stale data as an earlier job may leave it: NaN and infinities.
-  function automatic logic [StageWordWidth-1:0] poison_chunk(input fmt_e fmt);
-    logic [StageWordWidth-1:0] chunk;
-    for (int index = 0; index < StageWordWidth / 16; index++) begin
+  function automatic logic [ChunkWidth-1:0] poison_chunk(input fmt_e fmt);
+    logic [ChunkWidth-1:0] chunk;
+    for (int index = 0; index < ChunkWidth / 16; index++) begin
       if (fmt == FMT_BF16) begin
         chunk[16*index+:16] = chance(50) ? 16'hFFC1 : (chance(50) ? 16'h7F80 : 16'hFF80);
       end else begin
@@ -270,7 +282,7 @@ package tb_value_pkg;
   // ONE MERGE ADD
   class add_c;
     acc_row_t row;
-    data_t data;
+    row_data_t data;
     shift_t shift;
     bit fresh;
   endclass
@@ -291,7 +303,7 @@ package tb_value_pkg;
     mark_e page_mark;
 
     function automatic int dim();
-      return dim128 ? 128 : 64;
+      return (dim128 ? 128 : 64) * Lanes / NumLanes;
     endfunction
 
     function automatic int row_bytes();
@@ -303,7 +315,7 @@ package tb_value_pkg;
     endfunction
 
     function automatic int rows_per_head();
-      return dim() / AccPerRow;
+      return dim() / RowElems;
     endfunction
 
     function automatic mark_e end_mark();
@@ -394,7 +406,7 @@ package tb_value_pkg;
           add.fresh = (record == 0);
           add.shift = random_shift();
           /* verilator unroll_disable */
-          for (int elem = 0; elem < AccPerRow; elem++) add.data[32*elem+:32] = random_fp32(1);
+          for (int elem = 0; elem < RowElems; elem++) add.data[32*elem+:32] = random_fp32(1);
           adds.push_back(add);
         end
       end
@@ -409,7 +421,7 @@ package tb_value_pkg;
           add.fresh = chance(10);
           add.shift = random_shift();
           /* verilator unroll_disable */
-          for (int elem = 0; elem < AccPerRow; elem++) add.data[32*elem+:32] = random_fp32(1);
+          for (int elem = 0; elem < RowElems; elem++) add.data[32*elem+:32] = random_fp32(1);
           adds.push_back(add);
         end
       end
@@ -418,7 +430,7 @@ package tb_value_pkg;
 
   // ACCUMULATOR MODEL
   class acc_model_c;
-    fp32_t acc[AccRows][AccPerRow];
+    fp32_t acc[AccRows][RowElems];
     bit known[AccRows];
 
     function new();
@@ -431,11 +443,11 @@ package tb_value_pkg;
         for (int row_elem = 0; row_elem < job.rows_per_head(); row_elem++) begin
           int row;
           row = head * job.rows_per_head() + row_elem;
-          for (int elem = 0; elem < AccPerRow; elem++) begin
+          for (int elem = 0; elem < RowElems; elem++) begin
             logic [15:0] values[PageTokens];
             fp32_t partial;
             for (int token = 0; token < PageTokens; token++) begin
-              values[token] = page.element(job.fmt, token, AccPerRow * row_elem + elem);
+              values[token] = page.element(job.fmt, token, RowElems * row_elem + elem);
             end
             partial = expected_partial(job.fmt, page.probs[head], values);
             if (page.fresh[head]) begin
@@ -451,7 +463,7 @@ package tb_value_pkg;
     endfunction
 
     function automatic void apply_add(add_c add);
-      for (int elem = 0; elem < AccPerRow; elem++) begin
+      for (int elem = 0; elem < RowElems; elem++) begin
         fp32_t base;
         base = add.fresh ? Fp32PosZero : acc[add.row][elem];
         acc[add.row][elem] = rpa_dpi_scale_add(base, 0, add.data[32*elem+:32], int'(add.shift));
@@ -463,9 +475,9 @@ package tb_value_pkg;
       for (int row = 0; row < job.heads * job.rows_per_head(); row++) known[row] = 1'b0;
     endfunction
 
-    function automatic data_t row_data(input int row);
-      data_t data;
-      for (int elem = 0; elem < AccPerRow; elem++) data[32*elem+:32] = acc[row][elem];
+    function automatic row_data_t row_data(input int row);
+      row_data_t data;
+      for (int elem = 0; elem < RowElems; elem++) data[32*elem+:32] = acc[row][elem];
       return data;
     endfunction
   endclass

@@ -1,6 +1,10 @@
 VALUE_UNIT_DIR   := $(BUILD)/unit/value
 VALUE_UNIT_SEEDS := 1 2 3 4 5
 
+# REDUCED LANE COUNT
+VALUE_UNIT_REDUCED_LANES := 32
+VALUE_UNIT_REDUCED_DIR   := $(BUILD)/unit/value_lanes$(VALUE_UNIT_REDUCED_LANES)
+
 VALUE_UNIT_SOURCES := \
   rtl/pkg/rpa_pkg.sv \
   rtl/if/rpa_cjob_if.sv \
@@ -26,6 +30,12 @@ unit-value:
 	  -CFLAGS -I$(CURDIR)/dv/model $(VALUE_UNIT_SOURCES)
 	for seed in $(VALUE_UNIT_SEEDS); do \
 	  $(VALUE_UNIT_DIR)/tb_value +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done
+	mkdir -p $(VALUE_UNIT_REDUCED_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_value -Mdir $(VALUE_UNIT_REDUCED_DIR) -o tb_value \
+	  +define+TB_VALUE_LANES=$(VALUE_UNIT_REDUCED_LANES) -CFLAGS -I$(CURDIR)/dv/model $(VALUE_UNIT_SOURCES)
+	for seed in $(VALUE_UNIT_SEEDS); do \
+	  $(VALUE_UNIT_REDUCED_DIR)/tb_value +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	done
 
 UNIT_TESTS += unit-value
