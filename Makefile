@@ -31,6 +31,11 @@ lint:
 	$(SLANG) -q -F $(RTL_F) --top rpa_top
 	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) --top rpa_top
 	$(SLANG) -q -F $(SIM_F) --top rpa_top
+# Score unit wrapper at its reduced lane count
+	$(VERILATOR) --lint-only -Wall $(LINT_VLT) syn/units/lint.vlt -F $(RTL_F) syn/units/rpa_score_unit_syn.sv --top-module rpa_score_unit_syn
+	$(VERILATOR) --lint-only -Wall -DRPA_MACROS $(LINT_VLT) syn/units/lint.vlt -F $(RTL_F) -F $(MACRO_F) syn/units/rpa_score_unit_syn.sv --top-module rpa_score_unit_syn
+	$(SLANG) -q -F $(RTL_F) syn/units/rpa_score_unit_syn.sv --top rpa_score_unit_syn
+	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) syn/units/rpa_score_unit_syn.sv --top rpa_score_unit_syn
 
 # ELABORATION
 elab:

@@ -1,10 +1,12 @@
-// The 128-lane score array: Emax search, lane products, exact sums and FP32 rounding of two halves.
+// The score array: Emax search, lane products, exact sums and FP32 rounding of two halves.
 module rpa_score_array
   import rpa_pkg::*;
 #(
+    parameter  int unsigned Lanes      = NumLanes,
     localparam int unsigned ElemWidth  = 16,
     localparam int unsigned FieldWidth = 8,
-    localparam int unsigned QueryBits  = NumLanes * ElemWidth,
+    localparam int unsigned QueryBits  = Lanes * ElemWidth,
+    localparam int unsigned KeyBits    = Lanes * ElemWidth / 2,
     localparam int unsigned NumHalves  = 2
 ) (
     input logic clk,
@@ -13,20 +15,20 @@ module rpa_score_array
     input logic job_dim128,
 
     // ROW ISSUE
-    input logic                      issue,
-    input logic                      issue_out,          // the row completes a score
-    input logic                      issue_second_half,
-    input logic                      issue_odd_token,
-    input logic                      issue_fresh,        // first row of a new query row
-    input logic [StageReadWidth-1:0] stage_rdata,
+    input logic               issue,
+    input logic               issue_out,          // the row completes a score
+    input logic               issue_second_half,
+    input logic               issue_odd_token,
+    input logic               issue_fresh,        // first row of a new query row
+    input logic [KeyBits-1:0] stage_rdata,
 
     // QUERY ROW REGISTERS
-    input  logic [  NumLanes-1:0][FieldWidth-1:0] query_field,
-    input  logic [  NumLanes-1:0]                 query_frac_zero,
-    input  logic [ QueryBits-1:0]                 query_row,
-    output logic [NumLanes/2-1:0]                 query_use_next,
-    output logic                                  query_copy,
-    output logic                                  query_load_block,
+    input  logic [    Lanes-1:0][FieldWidth-1:0] query_field,
+    input  logic [    Lanes-1:0]                 query_frac_zero,
+    input  logic [QueryBits-1:0]                 query_row,
+    output logic [  Lanes/2-1:0]                 query_use_next,
+    output logic                                 query_copy,
+    output logic                                 query_load_block,
 
     // RAW SCORES
     output logic                  raw_valid,
@@ -34,20 +36,32 @@ module rpa_score_array
     output logic                  busy
 );
 
+  // TREE SHAPE
+  function automatic int unsigned rows_after(input int unsigned count, input int unsigned levels);
+    int unsigned remaining;
+    remaining = count;
+    for (int unsigned level = 0; level < levels; level++) begin
+      remaining = 2 * (remaining / 3) + (remaining % 3);
+    end
+    return remaining;
+  endfunction
+
   // ARRAY SIZES
   localparam int unsigned SumExpWidth = 9;
   localparam int unsigned SumWidth = 32;
-  localparam int unsigned TreeRows = 14;
-  localparam int unsigned CountWidth = 7;
+  localparam int unsigned HalfLanes = Lanes / NumHalves;
+  localparam int unsigned LaneTreeLevels = 4;
+  localparam int unsigned TreeRows = rows_after(HalfLanes, LaneTreeLevels);
+  localparam int unsigned CountWidth = $clog2(HalfLanes + 1);
   localparam int unsigned LaneExpWidth = 10;
   localparam int unsigned Frac = 8;
   localparam int unsigned AlignedWidth = 24;
   localparam int unsigned NormLatency = 2;
-  localparam int unsigned NumPairs = NumLanes / 2;
+  localparam int unsigned NumPairs = Lanes / 2;
   localparam int unsigned FlagLanes = 4;
-  localparam int unsigned FlagGroups = NumLanes / FlagLanes;
+  localparam int unsigned FlagGroups = Lanes / FlagLanes;
   localparam int unsigned BlockLanes = 16;
-  localparam int unsigned NumBlocks = NumLanes / BlockLanes;
+  localparam int unsigned NumBlocks = Lanes / BlockLanes;
   localparam int unsigned HalfBlocks = NumBlocks / NumHalves;
   localparam int unsigned GroupWidth = 2 * ElemWidth;
 
@@ -187,9 +201,9 @@ module rpa_score_array
   end
 
   // STAGES 1 AND 2: EXPONENT MAXIMUM
-  logic [StageReadWidth-1:0] key_2;
-  logic [StageReadWidth-1:0] key_x;
-  logic [StageReadWidth-1:0] key_3;
+  logic [KeyBits-1:0] key_2;
+  logic [KeyBits-1:0] key_x;
+  logic [KeyBits-1:0] key_3;
   sum_exp_t [NumHalves-1:0] half_max;
   sum_exp_t whole_max;
   sum_exp_t [NumHalves-1:0] emax_next;
@@ -198,6 +212,7 @@ module rpa_score_array
   sum_exp_t [NumHalves-1:0] emax_4;
 
   rpa_score_maxexp #(
+      .Lanes      (Lanes),
       .SumExpWidth(SumExpWidth),
       .FlagLanes  (FlagLanes),
       .BlockLanes (BlockLanes)
@@ -256,6 +271,7 @@ module rpa_score_array
   logic [NumHalves-1:0] half_neg_inf;
 
   rpa_score_lanes #(
+      .Lanes      (Lanes),
       .SumExpWidth(SumExpWidth),
       .BlockLanes (BlockLanes),
       .SumWidth   (SumWidth),

@@ -2,17 +2,18 @@
 module rpa_score_lanes
   import rpa_pkg::*;
 #(
+    parameter  int unsigned Lanes       = NumLanes,
     parameter  int unsigned SumExpWidth = 9,
     parameter  int unsigned SumWidth    = 32,
     parameter  int unsigned TreeRows    = 8,
-    parameter  int unsigned CountWidth  = 7,
+    parameter  int unsigned CountWidth  = $clog2(Lanes / 2 + 1),
     parameter  int unsigned BlockLanes  = 16,
     localparam int unsigned ElemWidth   = 16,
-    localparam int unsigned RowBits     = StageReadWidth,
-    localparam int unsigned QueryBits   = NumLanes * ElemWidth,
+    localparam int unsigned RowBits     = Lanes * ElemWidth / 2,
+    localparam int unsigned QueryBits   = Lanes * ElemWidth,
     localparam int unsigned NumHalves   = 2,
-    localparam int unsigned NumPairs    = NumLanes / 2,
-    localparam int unsigned NumBlocks   = NumLanes / BlockLanes
+    localparam int unsigned NumPairs    = Lanes / 2,
+    localparam int unsigned NumBlocks   = Lanes / BlockLanes
 ) (
     input  logic                                                clk,
     input  logic [ NumPairs-1:0]                                bf16,
@@ -27,7 +28,7 @@ module rpa_score_lanes
     output logic [NumHalves-1:0]                                half_neg_inf
 );
 
-  localparam int unsigned HalfLanes = NumLanes / NumHalves;
+  localparam int unsigned HalfLanes = Lanes / NumHalves;
   localparam int unsigned FieldWidth = 8;
   localparam int unsigned NibbleWidth = 4;
   localparam int unsigned NarrowWidth = 8 + NibbleWidth;
@@ -58,10 +59,10 @@ module rpa_score_lanes
     return sum_row + carry_row + distance_t'(1);
   endfunction
 
-  logic [NumLanes-1:0] lane_sign;
-  logic [NumLanes-1:0] lane_nan;
-  logic [NumLanes-1:0] lane_inf;
-  logic [NumLanes-1:0][SumWidth-1:0] lane_row;
+  logic [Lanes-1:0] lane_sign;
+  logic [Lanes-1:0] lane_nan;
+  logic [Lanes-1:0] lane_inf;
+  logic [Lanes-1:0][SumWidth-1:0] lane_row;
 
   // LANE PAIRS
   // FP8 keys give two 8 x 4 products. A BF16 key splits its significand over

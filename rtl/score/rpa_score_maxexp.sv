@@ -2,32 +2,33 @@
 module rpa_score_maxexp
   import rpa_pkg::*;
 #(
+    parameter  int unsigned Lanes       = NumLanes,
     parameter  int unsigned SumExpWidth = 9,
     parameter  int unsigned FlagLanes   = 4,
     parameter  int unsigned BlockLanes  = 16,
     localparam int unsigned ElemWidth   = 16,
     localparam int unsigned FieldWidth  = 8,
-    localparam int unsigned RowBits     = StageReadWidth,
+    localparam int unsigned RowBits     = Lanes * ElemWidth / 2,
     localparam int unsigned NumHalves   = 2,
-    localparam int unsigned FlagGroups  = NumLanes / FlagLanes,
-    localparam int unsigned NumBlocks   = NumLanes / BlockLanes
+    localparam int unsigned FlagGroups  = Lanes / FlagLanes,
+    localparam int unsigned NumBlocks   = Lanes / BlockLanes
 ) (
     input logic clk,
     input logic [FlagGroups-1:0] bf16,
     input logic [FlagGroups-1:0] token_swap,  // FP8 with d = 64: take the token of the other half
     input logic [NumBlocks-1:0] second_half,  // BF16 with d = 128: elements 64 to 127
     input logic [RowBits-1:0] stage_row,
-    input logic [NumLanes-1:0][FieldWidth-1:0] query_field,
-    input logic [NumLanes-1:0] query_frac_zero,
+    input logic [Lanes-1:0][FieldWidth-1:0] query_field,
+    input logic [Lanes-1:0] query_frac_zero,
     output logic [RowBits-1:0] key_row,  // lane order, one stage later
     output logic [NumHalves-1:0][SumExpWidth-1:0] half_max,  // second stage, combinational
     output logic [SumExpWidth-1:0] whole_max
 );
 
-  localparam int unsigned NumPairs = NumLanes / 2;
+  localparam int unsigned NumPairs = Lanes / 2;
   localparam int unsigned HalfPairs = NumPairs / NumHalves;
   localparam int unsigned GroupLanes = 4;
-  localparam int unsigned NumGroups = NumLanes / GroupLanes;
+  localparam int unsigned NumGroups = Lanes / GroupLanes;
   localparam int unsigned HalfGroups = NumGroups / NumHalves;
 
   typedef logic [SumExpWidth-1:0] sum_exp_t;
@@ -68,7 +69,7 @@ module rpa_score_maxexp
   // A lane that is zero, NaN or infinite takes 0, below every live sum. With
   // BF16 keys one lane of a pair carries the pair: the even lane for elements
   // 0 to 63 and the odd lane for elements 64 to 127, matching the query layout.
-  sum_exp_t lane_sum[NumLanes];
+  sum_exp_t lane_sum[Lanes];
   sum_exp_t group_max_d[NumGroups];
   sum_exp_t group_max_q[NumGroups];
 

@@ -2,9 +2,10 @@
 module rpa_score_query
   import rpa_pkg::*;
 #(
+    parameter  int unsigned Lanes      = NumLanes,
     localparam int unsigned ElemWidth  = 16,
     localparam int unsigned FieldWidth = 8,
-    localparam int unsigned QueryBits  = NumLanes * ElemWidth
+    localparam int unsigned QueryBits  = Lanes * ElemWidth
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -28,11 +29,11 @@ module rpa_score_query
     input logic next_take,  // a fresh row issued with the next pass
     input logic load_block,
     input logic copy,
-    input logic [NumLanes/2-1:0] use_next,  // one copy per lane pair
+    input logic [Lanes/2-1:0] use_next,  // one copy per lane pair
     output logic next_ready,
     output head_t next_pass,
-    output logic [NumLanes-1:0][FieldWidth-1:0] query_field,  // exponent field for the Emax search
-    output logic [NumLanes-1:0] query_frac_zero,
+    output logic [Lanes-1:0][FieldWidth-1:0] query_field,  // exponent field for the Emax search
+    output logic [Lanes-1:0] query_frac_zero,
     output logic [QueryBits-1:0] query_row
 );
 
@@ -44,9 +45,14 @@ module rpa_score_query
   localparam int unsigned WordSelWidth = $clog2(SlotWords);
   localparam int unsigned StoreDepth = NumSlots * SlotWords;
   localparam int unsigned StoreAddrWidth = $clog2(StoreDepth);
+  localparam int unsigned BeatSelWidth = WordSelWidth + 1;
   localparam int unsigned BeatCountWidth = WordSelWidth + 2;
-  localparam int unsigned QuarterWidth = 2;
-  localparam int unsigned HalfRowElems = NumLanes / 2;
+  localparam int unsigned RowBeats = QueryBits / DataWidth;
+  localparam int unsigned RowBeatsLog2 = $clog2(RowBeats);
+  localparam int unsigned RowReads = QueryBits / WordWidth;
+  localparam int unsigned ShortReads = (RowReads > 1) ? RowReads / 2 : 1;
+  localparam int unsigned ReadWidth = (RowReads > 1) ? $clog2(RowReads) : 1;
+  localparam int unsigned HalfRowElems = Lanes / 2;
   localparam int unsigned FracWidth = ElemWidth - 1 - FieldWidth;
 
   typedef logic [BeatCountWidth-1:0] beat_count_t;
@@ -85,7 +91,8 @@ module rpa_score_query
   assign job_slot = job_hit[1];
   assign job_found = (job_hit != '0);
   assign job_beats = slot_beats[job_slot];
-  assign query_complete = job_found && (job_beats == (BeatCountWidth'(heads) << (dim128 ? 3 : 2)));
+  assign query_complete = job_found
+      && (job_beats == (BeatCountWidth'(heads) << (dim128 ? RowBeatsLog2 : RowBeatsLog2 - 1)));
   assign query_mark_seen = job_found && slot_mark[job_slot];
   assign query_abort = job_found && slot_abort[job_slot];
 
@@ -156,21 +163,28 @@ module rpa_score_query
   logic bf16;
   logic load_busy;
   logic load_start;
-  logic [QuarterWidth-1:0] load_word;
-  logic [QuarterWidth-1:0] read_word;
+  logic [ReadWidth-1:0] load_word;
+  logic [ReadWidth-1:0] read_word;
   logic read_last;
   head_t load_pass;
+  logic [BeatSelWidth-1:0] load_beat;
   logic [WordSelWidth-1:0] slot_word;
+  logic read_high;
   logic write_next;
-  logic [QuarterWidth-1:0] write_word;
+  logic [ReadWidth-1:0] write_word;
+  logic write_high;
+  logic [WordWidth-1:0] write_data;
 
   assign bf16 = (fmt == FMT_BF16);
   assign load_start = job_live && query_complete && !next_ready && !load_busy && !load_block;
   assign store_re = job_live && (load_busy || load_start);
   assign read_word = load_busy ? load_word : '0;
-  assign read_last = short_load ? read_word[0] : (read_word == '1);
-  assign slot_word = short_load ? WordSelWidth'({load_pass, read_word[0]})
-                                : WordSelWidth'({load_pass, read_word});
+  assign read_last = short_load ? (read_word == ReadWidth'(ShortReads - 1))
+                                : (read_word == ReadWidth'(RowReads - 1));
+  assign load_beat = short_load ? BeatSelWidth'(load_pass) << (RowBeatsLog2 - 1)
+                                : BeatSelWidth'(load_pass) << RowBeatsLog2;
+  assign slot_word = load_beat[BeatSelWidth-1:1] | WordSelWidth'(read_word);
+  assign read_high = load_beat[0];
   assign store_raddr = {job_slot, slot_word};
   assign load_pass = next_pass;
 
@@ -182,9 +196,11 @@ module rpa_score_query
       load_word  <= '0;
       write_next <= 1'b0;
       write_word <= '0;
+      write_high <= 1'b0;
     end else begin
       write_next <= store_re;
       write_word <= read_word;
+      write_high <= read_high;
       if (next_take) next_ready <= 1'b0;
       if (store_re) begin
         if (read_last) begin
@@ -201,30 +217,30 @@ module rpa_score_query
 
   // ROW REGISTERS
   // FP8 lanes take element l at lane l. A BF16 lane pair p takes element p from
-  // position 2p and element 64 + p from position 2p + 1, so word k of a BF16
-  // row fills every second position of one half of the register.
-  logic [ElemWidth-1:0] next_row[NumLanes];
-  logic [ElemWidth-1:0] current_row[NumLanes];
+  // position 2p and element Lanes / 2 + p from position 2p + 1.
+  logic [ElemWidth-1:0] next_row[Lanes];
+  logic [ElemWidth-1:0] current_row[Lanes];
 
-  for (genvar position = 0; position < NumLanes; position++) begin : g_position
-    localparam int unsigned LinearQuarter = position / WordElems;
+  assign write_data = write_high ? (store_rdata >> DataWidth) : store_rdata;
+
+  for (genvar position = 0; position < Lanes; position++) begin : g_position
+    localparam int unsigned LinearWord = position / WordElems;
     localparam int unsigned LinearElem = position % WordElems;
-    localparam int unsigned PairHalf = position / HalfRowElems;
-    localparam int unsigned PairParity = position % 2;
-    localparam int unsigned PairElem = (position % HalfRowElems) / 2;
+    localparam int unsigned PairRowElem = (position % 2) * HalfRowElems + position / 2;
+    localparam int unsigned PairWord = PairRowElem / WordElems;
+    localparam int unsigned PairElem = PairRowElem % WordElems;
 
     logic linear_write;
     logic pair_write;
 
-    assign linear_write = write_next && !bf16 && (write_word == QuarterWidth'(LinearQuarter));
-    assign pair_write = write_next && bf16 && (write_word[0] == 1'(PairHalf))
-        && (write_word[1] == 1'(PairParity));
+    assign linear_write = write_next && !bf16 && (write_word == ReadWidth'(LinearWord));
+    assign pair_write   = write_next && bf16 && (write_word == ReadWidth'(PairWord));
 
     always_ff @(posedge clk) begin
       if (linear_write) begin
-        next_row[position] <= store_rdata[ElemWidth*LinearElem+:ElemWidth];
+        next_row[position] <= write_data[ElemWidth*LinearElem+:ElemWidth];
       end else if (pair_write) begin
-        next_row[position] <= store_rdata[ElemWidth*PairElem+:ElemWidth];
+        next_row[position] <= write_data[ElemWidth*PairElem+:ElemWidth];
       end
       if (copy) current_row[position] <= next_row[position];
     end

@@ -1,7 +1,10 @@
 // Score unit: scaled base-2 attention scores of every query head against each staged key row.
 module rpa_score_unit
   import rpa_pkg::*;
-(
+#(
+    // At fewer lanes the unit scores head dimensions Lanes and Lanes / 2 in place of 128 and 64.
+    parameter int unsigned Lanes = NumLanes
+) (
     input  logic               clk,
     input  logic               rst_n,
            rpa_cjob_if.unit    compute_job,
@@ -13,12 +16,32 @@ module rpa_score_unit
 );
 
   // PIPELINE AND OUTPUT SIZES
+  localparam int unsigned MinLanes = 32;
   localparam int unsigned ElemWidth = 16;
   localparam int unsigned FieldWidth = 8;
-  localparam int unsigned QueryBits = NumLanes * ElemWidth;
+  localparam int unsigned QueryBits = Lanes * ElemWidth;
   localparam int unsigned NumHalves = 2;
   localparam int unsigned OutDepth = 32;  // above the issue-to-output latency of 14 cycles
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+
+  // SCALE CONSTANTS
+  function automatic fp32_t log2e_over_sqrt(input int unsigned dim);
+    int unsigned ratio_log2;
+    fp32_t base;
+    ratio_log2 = $clog2(HeadDimMax / dim);
+    base = (ratio_log2 % 2 == 0) ? Log2eOverSqrt128 : Log2eOverSqrt64;
+    return base + (fp32_t'(ratio_log2 / 2) << rpa_fp32_pkg::Fp32FracBits);
+  endfunction
+
+  localparam fp32_t LongConstant = log2e_over_sqrt(Lanes);
+  localparam fp32_t ShortConstant = log2e_over_sqrt(Lanes / 2);
+
+  // LANE COUNT
+  if ((Lanes < MinLanes) || (Lanes > HeadDimMax) || ((Lanes & (Lanes - 1)) != 0)) begin : g_lanes
+    $fatal(
+        1, "Lanes = %0d, a power of two from %0d to %0d is required", Lanes, MinLanes, HeadDimMax
+    );
+  end
 
   typedef enum logic [1:0] {
     CONST_IDLE,
@@ -107,14 +130,16 @@ module rpa_score_unit
   logic next_take;
   logic load_block;
   logic query_copy;
-  logic [NumLanes/2-1:0] use_next;
+  logic [Lanes/2-1:0] use_next;
   logic next_ready;
   head_t next_pass;
-  logic [NumLanes-1:0][FieldWidth-1:0] query_field;
-  logic [NumLanes-1:0] query_frac_zero;
+  logic [Lanes-1:0][FieldWidth-1:0] query_field;
+  logic [Lanes-1:0] query_frac_zero;
   logic [QueryBits-1:0] query_row;
 
-  rpa_score_query u_query (
+  rpa_score_query #(
+      .Lanes(Lanes)
+  ) u_query (
       .clk            (clk),
       .rst_n          (rst_n),
       .query_in       (query_in),
@@ -227,7 +252,9 @@ module rpa_score_unit
   fp32_t [NumHalves-1:0] raw_score;
   logic array_busy;
 
-  rpa_score_array u_array (
+  rpa_score_array #(
+      .Lanes(Lanes)
+  ) u_array (
       .clk              (clk),
       .rst_n            (rst_n),
       .job_fmt          (compute_job.desc.fmt),
@@ -257,7 +284,7 @@ module rpa_score_unit
   fp32_t [NumHalves-1:0] scaled;
 
   assign mul_a[0] = const_inject ? k_scale : raw_score[0];
-  assign mul_b[0] = const_inject ? (dim128 ? Log2eOverSqrt128 : Log2eOverSqrt64) : job_constant;
+  assign mul_b[0] = const_inject ? (dim128 ? LongConstant : ShortConstant) : job_constant;
   assign mul_in_valid[0] = raw_valid || const_inject;
   assign mul_a[1] = raw_score[1];
   assign mul_b[1] = job_constant;

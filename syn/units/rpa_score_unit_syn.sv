@@ -1,7 +1,10 @@
 // Flat-port wrapper of the score unit for synthesis on its own.
 module rpa_score_unit_syn
   import rpa_pkg::*;
-(
+#(
+    parameter  int unsigned Lanes   = 32,
+    localparam int unsigned KeyBits = Lanes * 8
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       compute_job_active,
@@ -21,7 +24,7 @@ module rpa_score_unit_syn
     input  row_t                       key_page_last,
     output logic                       key_stage_ren,
     output logic  [ StageRowWidth-1:0] key_stage_addr,
-    input  logic  [StageReadWidth-1:0] key_stage_rdata,
+    input  logic  [       KeyBits-1:0] key_stage_rdata,
     output logic                       score_valid,
     input  logic                       score_ready,
     output mark_e                      score_mark,
@@ -43,7 +46,7 @@ module rpa_score_unit_syn
   /* verilator lint_on UNUSEDSIGNAL */
   rpa_beat_if query_in ();
   rpa_page_if key_pages ();
-  rpa_stage_if key_stage ();
+  rpa_stage_if #(.Width(KeyBits)) key_stage ();
   rpa_score_if scores ();
 
   assign compute_job.active = compute_job_active;
@@ -81,7 +84,9 @@ module rpa_score_unit_syn
   assign score0 = scores.score0;
   assign score1 = scores.score1;
 
-  rpa_score_unit u_unit (
+  rpa_score_unit #(
+      .Lanes(Lanes)
+  ) u_unit (
       .clk        (clk),
       .rst_n      (rst_n),
       .compute_job(compute_job),

@@ -1,8 +1,10 @@
-module tb_score;
+module tb_score #(
+    parameter int unsigned Lanes = rpa_pkg::NumLanes
+);
   import rpa_pkg::*;
 
   // REFERENCE MODEL
-  import "DPI-C" function int unsigned rpa_dpi_score_constant(
+  import "DPI-C" function int unsigned score_ref_constant(
     input int unsigned k_scale,
     input int unsigned head_dim
   );
@@ -33,6 +35,9 @@ module tb_score;
   localparam int unsigned PageBytes = PageTokens * RowBytes;
   localparam int unsigned VectorBits = 2048;
   localparam int unsigned ElemBits = 16;
+  localparam int unsigned KeyBits = Lanes * 8;
+  localparam int unsigned RingRowBytes = KeyBits / 8;
+  localparam int unsigned RingBurstBytes = BurstBytes * Lanes / NumLanes;
 
   typedef enum int unsigned {
     VALUES_NORMAL,
@@ -95,7 +100,7 @@ module tb_score;
   rpa_cjob_if compute_job ();
   rpa_beat_if query_in ();
   rpa_page_if key_pages ();
-  rpa_stage_if key_stage ();
+  rpa_stage_if #(.Width(KeyBits)) key_stage ();
   rpa_score_if scores ();
   logic row_start;
 
@@ -107,7 +112,9 @@ module tb_score;
     if (cycle > CycleLimit) $fatal(1, "cycle watchdog expired at cycle %0d", cycle);
   end
 
-  rpa_score_unit u_dut (
+  rpa_score_unit #(
+      .Lanes(Lanes)
+  ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .compute_job(compute_job),
@@ -123,10 +130,10 @@ module tb_score;
   assign compute_job.done_nan = 1'b0;
 
   // K STAGING RING MODEL
-  // Sixteen 64-bit macros read as one 1,024-bit row. Page byte o of a slot
-  // sits in row base + o / 128 at bits 8 (o mod 128), which is macro
-  // (o / 8) mod 16, byte o mod 8.
-  logic [StageReadWidth-1:0] stage_mem[StageRows];
+  // Sixteen 64-bit macros read as one 1,024-bit row, and a reduced build
+  // reads a row of Lanes bytes. Page byte o of a slot sits in row
+  // base + o / Lanes at bits 8 (o mod Lanes).
+  logic [KeyBits-1:0] stage_mem[StageRows];
 
   always_ff @(posedge clk) begin
     if (key_stage.ren) key_stage.rdata <= stage_mem[key_stage.addr];
@@ -134,7 +141,7 @@ module tb_score;
 
   initial begin
     foreach (stage_mem[row]) begin
-      for (int word = 0; word < int'(StageReadWidth / 32); word++) begin
+      for (int word = 0; word < int'(KeyBits / 32); word++) begin
         stage_mem[row][32*word+:32] = $urandom;
       end
     end
@@ -272,11 +279,11 @@ module tb_score;
     job.fmt = fmt;
     job.dim128 = dim128;
     job.heads = heads;
-    job.dim = dim128 ? 128 : 64;
+    job.dim = dim128 ? Lanes : Lanes / 2;
     job.passes = (fmt == FMT_FP8 && !dim128) ? (heads + 1) / 2 : heads;
     job.reads = (fmt == FMT_BF16 && dim128) ? 2 : 1;
     job.k_scale = random_k_scale();
-    job.constant = rpa_dpi_score_constant(job.k_scale, job.dim);
+    job.constant = score_ref_constant(job.k_scale, job.dim);
     case ($urandom_range(
         11, 0
     ))
@@ -419,7 +426,7 @@ module tb_score;
     score_job job;
     job = make_job(index, FMT_FP8, dim128, 8);
     job.k_scale = 32'h3F80_0000;
-    job.constant = rpa_dpi_score_constant(job.k_scale, job.dim);
+    job.constant = score_ref_constant(job.k_scale, job.dim);
     job.values = VALUES_NORMAL;
     job.ending = ENDING_NORMAL;
     job.input_idle = 0;
@@ -544,12 +551,13 @@ module tb_score;
     int unsigned end_byte;
     row_bytes = job.dim * ((job.fmt == FMT_BF16) ? 2 : 1);
     base = slot * (StageRows / int'(stage_slots(job.fmt, job.dim128)));
-    first_byte = (int'(job.first[page]) * row_bytes / BurstBytes) * BurstBytes;
-    end_byte = ((int'(job.last[page]) + 1) * row_bytes + BurstBytes - 1) / BurstBytes * BurstBytes;
+    first_byte = (int'(job.first[page]) * row_bytes / RingBurstBytes) * RingBurstBytes;
+    end_byte = ((int'(job.last[page]) + 1) * row_bytes + RingBurstBytes - 1) / RingBurstBytes
+        * RingBurstBytes;
     for (int offset = int'(first_byte); offset < int'(end_byte); offset++) begin
       int unsigned token;
       token = offset / row_bytes;
-      stage_mem[base+offset/128][8*(offset%128)+:8] =
+      stage_mem[base+offset/RingRowBytes][8*(offset%RingRowBytes)+:8] =
           job.rows[page*PageBytes+token*RowBytes+offset%row_bytes];
     end
   endtask
