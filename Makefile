@@ -31,10 +31,15 @@ lint:
 	$(SLANG) -q -F $(RTL_F) --top rpa_top
 	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) --top rpa_top
 	$(SLANG) -q -F $(SIM_F) --top rpa_top
-
-# value accumulator wrapper at its reduced lane count
-	$(VERILATOR) --lint-only -Wall $(LINT_VLT) syn/units/rpa_value_acc_lint.vlt -F $(RTL_F) syn/units/rpa_value_acc_syn.sv --top-module rpa_value_acc_syn
+# Score unit and value accumulator layout wrappers at their reduced lane counts
+	$(VERILATOR) --lint-only -Wall $(LINT_VLT) syn/units/lint.vlt -F $(RTL_F) syn/units/rpa_score_unit_syn.sv --top-module rpa_score_unit_syn
+	$(VERILATOR) --lint-only -Wall -DRPA_MACROS $(LINT_VLT) syn/units/lint.vlt -F $(RTL_F) -F $(MACRO_F) syn/units/rpa_score_unit_syn.sv --top-module rpa_score_unit_syn
+	$(SLANG) -q -F $(RTL_F) syn/units/rpa_score_unit_syn.sv --top rpa_score_unit_syn
+	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) syn/units/rpa_score_unit_syn.sv --top rpa_score_unit_syn
+	$(VERILATOR) --lint-only -Wall $(LINT_VLT) syn/units/lint.vlt -F $(RTL_F) syn/units/rpa_value_acc_syn.sv --top-module rpa_value_acc_syn
+	$(VERILATOR) --lint-only -Wall -DRPA_MACROS $(LINT_VLT) syn/units/lint.vlt -F $(RTL_F) -F $(MACRO_F) syn/units/rpa_value_acc_syn.sv --top-module rpa_value_acc_syn
 	$(SLANG) -q -F $(RTL_F) syn/units/rpa_value_acc_syn.sv --top rpa_value_acc_syn
+	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) syn/units/rpa_value_acc_syn.sv --top rpa_value_acc_syn
 
 # ELABORATION
 elab:

@@ -4,9 +4,9 @@ interface rpa_stage_if #(
 );
   import rpa_pkg::*;
 
-  logic                            ren;
-  logic [StageRowWidth-1:0]        addr;
-  logic [ReadWidth-1:0]            rdata;
+  logic                     ren;
+  logic [StageRowWidth-1:0] addr;
+  logic [    ReadWidth-1:0] rdata;
 
   modport owner(input ren, input addr, output rdata);
   modport reader(output ren, output addr, input rdata);
