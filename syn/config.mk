@@ -51,19 +51,32 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
 # The reader's 40 macros with their halos fill three quarters of a core at
-# 40%, and the macro placer finds no tiling there, so the reader gets 30%.
+# 40%, and the macro placer finds no tiling there, so the reader gets 36%.
 ifeq ($(RPA_UNIT),rpa_kv_reader)
-  export CORE_UTILIZATION = 30
+  export CORE_UTILIZATION = 36
 endif
+
+export IO_CONSTRAINTS = $(RPA_ROOT)/syn/clock_pin.tcl
+ifneq ($(filter $(RPA_UNIT),rpa_kv_reader rpa_score_unit rpa_value_acc),)
+  export RPA_CLOCK_PIN = center
+endif
+
+# CLOCK TREE
+# Leaf clusters of up to 100 sinks within 120 um save one level of the
+# tree in the large units.
+export CTS_CLUSTER_SIZE     = 100
+export CTS_CLUSTER_DIAMETER = 120
 
 # Wider than the 2 um power-grid halo, because the register-file pins sit
 # in one dense M4 column on each long edge and need free tracks to escape.
 export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
-# Hold is repaired 20 ps past zero in clock tree synthesis and global
-# routing, because nothing repairs it after detailed routing and extraction
-# moves short paths by a few ps.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired 40 ps past zero in clock tree synthesis and global
+# routing, because nothing repairs it after detailed routing. The clock
+# wires are estimated about a fifth slower there than they extract, so a
+# path from a register to an output port loses up to about 30 ps of hold
+# slack after extraction.
+export HOLD_SLACK_MARGIN = 40
 
 export NUM_CORES = 3

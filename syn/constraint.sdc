@@ -4,12 +4,14 @@ set clk_period 2222
 # The partners that launch into the ports and capture from them sit on the
 # chip's clock tree, which is balanced to the engine's own sinks. Their
 # clock is the virtual clock clk_port, whose source latency stands for the
-# partner's insertion delay at WC: no later than the earliest median
-# insertion delay to flip-flops among the laid-out units, and no earlier
-# than the latest. A source latency is kept when the flow propagates the
-# clocks after clock tree synthesis.
-set partner_latency_min 120
-set partner_latency_max 220
+# partner's insertion delay: no later than the earliest median insertion
+# delay to flip-flops among the laid-out units, and no earlier than the
+# latest, both taken at WC after extraction. The same figures apply at BC,
+# where every tree is faster, so BC hold at the outputs is checked against
+# a partner later than it would be. A source latency is kept when the flow
+# propagates the clocks after clock tree synthesis.
+set partner_latency_min 150
+set partner_latency_max 280
 
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name clk_port -period $clk_period
