@@ -753,9 +753,10 @@ detailed router.
 In the merge and write-back unit the worst setup path runs from the
 ``head_tag`` input to the ``partial_ready`` output. The hold buffers that
 this input needs for its registers lie on that path too, and the two port
-delays leave it 889 ps, so little margin is left for routing. Taking
-``partial_ready`` from a register would remove the path from port to port.
-That changes the handshake and has not been done.
+delays leave it 889 ps, so little margin is left for routing. Since that
+run ``partial_ready`` comes from a flip-flop in front of a two-entry skid
+buffer, which removes the path from port to port. The unit has not been laid
+out again.
 
 The score unit and the value accumulator have not been laid out. They are
 far past 40,000 cells, and a layout at reduced size needs their lane count

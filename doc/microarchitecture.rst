@@ -285,7 +285,10 @@ has been written and raises the end event.
 
 Write-back waits for the head state, the accumulator end event and the
 partial stream marker of the job. The head state stays on its link until
-the job reports. For a merge it first folds the record headers one head a
+the job reports. The partial stream enters through a two-entry skid buffer
+whose ready is a flip-flop, set when the buffer will have room in the next
+cycle, so the stream keeps one beat a cycle and no input port reaches
+``partial_ready``. For a merge it first folds the record headers one head a
 cycle, then sends each contributing body row straight to the accumulator
 add path, one head of one record fetched ahead of its body rows. It then
 reads the accumulator rows in output order and runs four lanes, each an

@@ -40,6 +40,8 @@ module rpa_merge_wb
   localparam int unsigned HeaderBeats = 8;
   localparam int unsigned MagnitudeWidth = RunMaxWidth;
   localparam int unsigned LeadWidth = $clog2(RunMaxWidth);
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
   localparam int Bias = 127;
 
   typedef enum logic [2:0] {
@@ -49,6 +51,12 @@ module rpa_merge_wb
     WB_REPORT,
     WB_RELEASE
   } wb_state_e;
+
+  typedef struct packed {
+    mark_e mark;
+    tag_t  tag;
+    data_t data;
+  } partial_beat_t;
 
   // Exact FP32 value of a running maximum
   function automatic fp32_t fp32_from_runmax(input runmax_t value);
@@ -66,6 +74,19 @@ module rpa_merge_wb
   endfunction
 
   wb_state_e state;
+
+  // PARTIAL SKID
+  rpa_beat_if partial_beat ();
+  partial_beat_t skid_in;
+  partial_beat_t skid_out;
+  logic skid_push;
+  logic skid_pop;
+  logic [SkidCountWidth-1:0] skid_count;
+  logic [SkidCountWidth-1:0] skid_next;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic skid_room;  // mirrored by the registered ready
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // JOB
   logic job_start;
@@ -241,6 +262,42 @@ module rpa_merge_wb
     end
   end
 
+  // PARTIAL SKID
+  // The partial link's ready is a flop, so no input port reaches it through the
+  // merge. It is set when the two-entry buffer will have room in the next
+  // cycle, which keeps one beat a cycle flowing while the merge takes them.
+  assign skid_in   = '{mark: partial_in.mark, tag: partial_in.tag, data: partial_in.data};
+  assign skid_push = partial_in.valid && partial_in.ready;
+  assign skid_pop  = partial_beat.valid && partial_beat.ready;
+  assign skid_next = skid_count + SkidCountWidth'(skid_push) - SkidCountWidth'(skid_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      partial_in.ready <= 1'b0;
+    end else begin
+      partial_in.ready <= (skid_next != SkidCountWidth'(SkidDepth));
+    end
+  end
+
+  rpa_fifo #(
+      .Depth(SkidDepth),
+      .Width($bits(partial_beat_t))
+  ) u_partial_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (skid_push),
+      .in_ready (skid_room),
+      .in_data  (skid_in),
+      .out_valid(partial_beat.valid),
+      .out_ready(partial_beat.ready),
+      .out_data (skid_out),
+      .count    (skid_count)
+  );
+
+  assign partial_beat.mark = skid_out.mark;
+  assign partial_beat.tag  = skid_out.tag;
+  assign partial_beat.data = skid_out.data;
+
   // MERGE
   rpa_wb_merge u_merge (
       .clk         (clk),
@@ -253,7 +310,7 @@ module rpa_merge_wb
       .dim128      (job_dim128),
       .part_count  (compute_job.desc.part_count),
       .discard     (head_abort || acc_abort),
-      .partial_in  (partial_in),
+      .partial_in  (partial_beat),
       .add_valid   (acc.avalid),
       .add_ready   (acc.aready),
       .add_row     (acc.arow),
@@ -419,7 +476,7 @@ module rpa_merge_wb
   // first reset cycle.
   assign store_we = (merge_we || stream_we) && rst_n;
   assign store_waddr = merge_phase ? merge_waddr : StoreAddrWidth'(stream_slot);
-  assign store_wdata = merge_phase ? partial_in.data : stream_wdata;
+  assign store_wdata = merge_phase ? partial_beat.data : stream_wdata;
   assign store_wmask = merge_phase ? '1 : stream_wmask;
   assign store_re = (merge_re || axi_re) && rst_n;
   assign store_raddr = merge_phase ? merge_raddr : StoreAddrWidth'(axi_raddr);
