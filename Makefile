@@ -13,7 +13,7 @@ MACRO_F  := rtl/rpa_macros.f
 LINT_VLT := rtl/lint.vlt
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
-  --x-assign unique --x-initial unique -Wno-fatal \
+  --x-assign unique --x-initial unique -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
   -CFLAGS "-O1 -std=c++17" -O2
 
 UNIT_TESTS :=
