@@ -46,7 +46,8 @@ synth-flat: flow-home
 
 # LAYOUT
 # make pnr PNR_UNITS="rpa_cmd_frontend rpa_page_walker"
-PNR_UNITS ?= rpa_cmd_frontend rpa_page_walker rpa_kv_reader rpa_softmax rpa_merge_wb
+PNR_UNITS ?= rpa_cmd_frontend rpa_page_walker rpa_kv_reader rpa_score_unit rpa_softmax \
+  rpa_value_acc rpa_merge_wb
 PNR_CORES ?= 2
 
 pnr_work = $(abspath $(or $(BUILD),build)/pnr_$(1))
