@@ -167,6 +167,12 @@ Top-level tests
      - two descriptor errors and a good job queued behind a 4,096-token
        job; the errors must stay queued until the long job is done, and
        ``irq`` must not rise before its last write response
+   * - ``top-gate``
+     - the job sequence of ``make gate`` on copy 0 alone: FP8 at d = 128
+       and G = 8, BF16 at d = 64 and G = 5 with its range ending and its
+       window starting inside a page, two partial jobs and their merge
+       queued together, and a job failed by SLVERR on a key burst with a
+       clean job queued behind it
 
 Performance figures
 -------------------
@@ -286,14 +292,15 @@ outside the test command because its Verilator build takes about 20 minutes.
 A missing netlist or cell view, a build error, a time-out or a mismatch
 fails the target.
 
-- One job. ``rpa_gate_tb_top`` has one engine copy, built from the netlist,
-  with the memory model and scoreboard of the top-level testbench. It runs
-  one normalized FP8 job (d = 128, G = 3, tokens 5 to 44) with random
-  backpressure and reordering on the read port, and the scoreboard checks
-  every output byte, the status and the NaN flag against the reference
-  model. Verilator reads every standard cell as its Liberty function,
-  written by ``dv/gate/inline_cells.py``, because inlining 450,000 cell
-  modules takes Verilator longer than the whole run.
+- Job sequence. The top-level testbench is built with its ``NumEngines``
+  parameter set to 1, so copy 0 is the netlist and copy 1 has no engine.
+  It runs the test ``gate`` with random backpressure and reordering on the
+  read port (see the table below), and the scoreboard checks every output
+  byte, the status and the NaN flag of each job against the reference
+  model. The same test runs on the RTL as ``top-gate`` with the same seed.
+  Verilator reads every standard cell as its Liberty function, written by
+  ``dv/gate/inline_cells.py``, because inlining 450,000 cell modules takes
+  Verilator longer than the whole run.
 - Reset from an unknown state. Icarus Verilog runs the netlist with the
   platform's Verilog cell views and nothing initialized. ``rst_n`` is held
   low for five edges with every input known.
@@ -317,8 +324,29 @@ fails the target.
      - control outputs known, no read, write or interrupt, and
        ``m_axi_rready`` high
 
-Both simulations are zero-delay with no SDF. Only one FP8 job runs at gate
-level, so BF16, partial, merge and error jobs are simulated on the RTL only.
+The jobs of ``gate`` run in this order, each one drained before the next
+step starts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - jobs
+   * - ``fp8``
+     - normalized FP8, d = 128, G = 8, tokens 5 to 44
+   * - ``bf16``
+     - normalized BF16, d = 64, G = 5, tokens 3 to 70, window from 21
+   * - ``split_merge``
+     - partial BF16 jobs over tokens 7 to 49 and 50 to 89 (d = 128, G = 3),
+       then the merge of their two records, all queued at once
+   * - ``read_error``
+     - FP8 job (d = 128, G = 2, 80 tokens) with SLVERR on a key burst near
+       the middle of its reads, and a BF16 job queued behind it that must
+       complete without error
+
+The test prints the cycles of each step, and ``make gate`` prints them with
+the build and run times and peak memory of both simulations. Both
+simulations are zero-delay with no SDF.
 
 Mutants
 -------

@@ -20,9 +20,8 @@ GATE_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_LIBS     = $(sort $(filter-out %_FAKE.lib,$(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)))
 GATE_MACROS  := $(addprefix rtl/,$(filter %.sv,$(shell sed 's#//.*##' $(MACRO_F))))
 
-GATE_SIM_BIN   := $(GATE_BUILD)/sim/obj/Vrpa_gate_tb_top
-GATE_SIM_SV    := dv/tb/rpa_tb_ctrl_if.sv dv/tb/rpa_tb_port_cfg_if.sv dv/tb/rpa_tb_pkg.sv \
-  dv/tests/rpa_tb_tests_pkg.sv dv/tb/rpa_tb_axi_mem.sv dv/gate/rpa_gate_tb_top.sv
+GATE_SIM_BIN   := $(GATE_BUILD)/sim/obj/Vrpa_tb_top
+GATE_SIM_TEST  ?= gate
 GATE_RESET_VVP := $(GATE_BUILD)/reset/rpa_gate_reset.vvp
 
 # By default Verilator joins its output into one file per build job, and
@@ -52,7 +51,7 @@ $(GATE_NETLIST_PATH): gate-netlist-path
 	@mkdir -p $(GATE_BUILD)
 	@echo "$(abspath $(GATE_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GATE_NETLIST))" > $@
 
-# ONE JOB ON THE NETLIST
+# JOB SEQUENCE ON THE NETLIST
 # Verilator's inlining of the cell modules grows with the square of the cell
 # count (2.5 s for 25,000 cells, 10 s for 50,000), and 450,000 cells were
 # still verilating after 45 minutes. A script therefore writes every standard
@@ -67,27 +66,32 @@ $(GATE_INLINED): dv/gate/inline_cells.py $(GATE_NETLIST) $(GATE_NETLIST_PATH) | 
 	mv $@.part $@
 	@cat $(GATE_BUILD)/sim/cells_time.txt
 
-# Only copy 0 of the testbench has an engine, so the netlist is built and
-# simulated once. The RTL package supplies the widths of the testbench.
-$(GATE_SIM_BIN): $(GATE_SIM_SV) $(TB_CPP) dv/model/rpa_model.h $(wildcard dv/tb/*.svh dv/tests/*.svh) \
+# The top-level testbench is built with one engine copy, so the netlist is
+# built and simulated once. The RTL package supplies the widths of the
+# testbench.
+$(GATE_SIM_BIN): $(TB_SV) $(TB_CPP) dv/model/rpa_model.h $(wildcard dv/tb/*.svh dv/tests/*.svh) \
   $(GATE_MACROS) rtl/pkg/rpa_pkg.sv $(GATE_INLINED)
 	$(GATE_TIME) -f "gate-sim build: %e s, peak %M kB" -o $(GATE_BUILD)/sim/build_time.txt \
-	  $(VERILATOR) $(GATE_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module rpa_gate_tb_top \
-	  -Mdir $(GATE_BUILD)/sim/obj -o Vrpa_gate_tb_top -Idv/tb -Idv/tests -CFLAGS -I$(CURDIR)/dv/model \
-	  rtl/pkg/rpa_pkg.sv $(GATE_MACROS) $(GATE_INLINED) $(GATE_SIM_SV) \
+	  $(VERILATOR) $(GATE_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module rpa_tb_top -GNumEngines=1 \
+	  -Mdir $(GATE_BUILD)/sim/obj -o Vrpa_tb_top -Idv/tb -Idv/tests -CFLAGS -I$(CURDIR)/dv/model \
+	  rtl/pkg/rpa_pkg.sv $(GATE_MACROS) $(GATE_INLINED) $(TB_SV) \
 	  $(CURDIR)/dv/tb/rpa_tb_mem.cpp $(CURDIR)/dv/model/rpa_model.cpp > $(GATE_BUILD)/sim/build.log 2>&1 \
 	  || { tail -n 40 $(GATE_BUILD)/sim/build.log; echo "gate-sim: build FAILED"; exit 1; }
 	@cat $(GATE_BUILD)/sim/build_time.txt
 
+# The build figures are printed again with every run, because the binary is
+# often up to date.
 gate-sim: $(GATE_SIM_BIN)
-	@rm -f $(GATE_BUILD)/sim/run.log
+	@rm -f $(GATE_BUILD)/sim/run.log $(GATE_BUILD)/sim/run_time.txt
 	@if ! timeout $(GATE_SIM_TIMEOUT) $(GATE_TIME) -f "gate-sim run: %e s, peak %M kB" -o $(GATE_BUILD)/sim/run_time.txt \
-	    $(GATE_SIM_BIN) +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2 > $(GATE_BUILD)/sim/run.log 2>&1; then \
+	    $(GATE_SIM_BIN) +TEST=$(GATE_SIM_TEST) +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2 \
+	    > $(GATE_BUILD)/sim/run.log 2>&1; then \
 	  tail -n 40 $(GATE_BUILD)/sim/run.log; echo "gate-sim: FAILED or timed out after $(GATE_SIM_TIMEOUT)"; exit 1; \
 	fi
-	@grep -q '^TEST gate PASSED' $(GATE_BUILD)/sim/run.log || { tail -n 40 $(GATE_BUILD)/sim/run.log; echo "gate-sim: no pass line"; exit 1; }
+	@grep -q '^TEST $(GATE_SIM_TEST) PASSED' $(GATE_BUILD)/sim/run.log \
+	  || { tail -n 40 $(GATE_BUILD)/sim/run.log; echo "gate-sim: no pass line"; exit 1; }
 	@grep -E '^(NOTE|TEST)' $(GATE_BUILD)/sim/run.log
-	@cat $(GATE_BUILD)/sim/run_time.txt
+	@cat $(GATE_BUILD)/sim/cells_time.txt $(GATE_BUILD)/sim/build_time.txt $(GATE_BUILD)/sim/run_time.txt
 
 # RESET FROM AN UNKNOWN STATE
 $(GATE_RESET_VVP): dv/gate/rpa_gate_reset_tb.sv $(GATE_MACROS) $(GATE_NETLIST) $(GATE_NETLIST_PATH) | gate-cells
@@ -106,4 +110,4 @@ gate-reset: $(GATE_RESET_VVP)
 	fi
 	@grep -q '^TEST gate_reset PASSED' $(GATE_BUILD)/reset/run.log || { tail -n 40 $(GATE_BUILD)/reset/run.log; echo "gate-reset: no pass line"; exit 1; }
 	@grep -E '^(ERROR|TEST)' $(GATE_BUILD)/reset/run.log
-	@cat $(GATE_BUILD)/reset/run_time.txt
+	@cat $(GATE_BUILD)/reset/build_time.txt $(GATE_BUILD)/reset/run_time.txt

@@ -1,4 +1,6 @@
-module rpa_tb_top;
+module rpa_tb_top #(
+    parameter int NumEngines = rpa_tb_pkg::NumCopies  // 1 for the netlist build
+);
   import rpa_pkg::*;
   import rpa_tb_pkg::*;
   import rpa_tb_tests_pkg::*;
@@ -11,7 +13,7 @@ module rpa_tb_top;
   rpa_tb_port_cfg_if port_cfg[NumCopies] ();
 
   // ENGINE COPIES AND MEMORY PORTS
-  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_copy
+  for (genvar copy = 0; copy < NumEngines; copy++) begin : g_copy
     logic                 arvalid;
     logic                 arready;
     logic [  IdWidth-1:0] arid;
@@ -145,6 +147,16 @@ module rpa_tb_top;
     a_reset_quiet :
     assert property (@(posedge clk) reset_edges != 0 && !ctrl[copy].rst_n |->
       !ctrl[copy].pready && !arvalid && !rready && !awvalid && !wvalid && !bready && !ctrl[copy].irq);
+  end
+
+  // COPIES WITHOUT AN ENGINE
+  // An APB access to such a copy never completes, so a test that uses it
+  // fails on the driver time-out.
+  for (genvar copy = NumEngines; copy < NumCopies; copy++) begin : g_absent
+    assign ctrl[copy].prdata  = '0;
+    assign ctrl[copy].pready  = 1'b0;
+    assign ctrl[copy].pslverr = 1'b0;
+    assign ctrl[copy].irq     = 1'b0;
   end
 
   // WATCHDOG

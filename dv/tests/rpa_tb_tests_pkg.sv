@@ -44,6 +44,12 @@ package rpa_tb_tests_pkg;
       return (base + page * job.regs[REG_PAGE_STRIDE] + (token % 16) * row_bytes) & AddrMask;
     endfunction
 
+    // KV burst of a job that falls in its K pages
+    function automatic bit key_burst(rpa_tb_job job, int index);
+      longint addr = tb_job_burst_addr(job.model_id, CatKv, index);
+      return ((addr - job.k_region) & AddrMask) < job.k_span;
+    endfunction
+
     function automatic void set_elem(longint row, int fmt, int index, int bits);
       if (fmt == Bf16) begin
         tb_mem_write8(row + 2 * index, bits & 255);
@@ -98,6 +104,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_stale_staging.svh"
   `include "rpa_test_underflow.svh"
   `include "rpa_test_queue_order.svh"
+  `include "rpa_test_gate.svh"
 
   function automatic rpa_tb_test create_test(string name, rpa_tb_env env);
     rpa_test_smoke smoke;
@@ -112,6 +119,7 @@ package rpa_tb_tests_pkg;
     rpa_test_stale_staging stale_staging;
     rpa_test_underflow underflow;
     rpa_test_queue_order queue_order;
+    rpa_test_gate gate;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -160,6 +168,10 @@ package rpa_tb_tests_pkg;
       "queue_order": begin
         queue_order = new(env);
         return queue_order;
+      end
+      "gate": begin
+        gate = new(env);
+        return gate;
       end
       default: return null;
     endcase

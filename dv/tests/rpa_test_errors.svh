@@ -134,11 +134,6 @@ class rpa_test_errors extends rpa_tb_test;
       tb_error($sformatf("%s: the error burst was never issued", job.describe()));
   endtask
 
-  function automatic bit key_burst(rpa_tb_job job, int index);
-    longint addr = tb_job_burst_addr(job.model_id, CatKv, index);
-    return ((addr - job.k_region) & AddrMask) < job.k_span;
-  endfunction
-
   task automatic read_error(string name, rpa_tb_job job, int category, int position, int resp,
                             int min_outstanding);
     rpa_tb_job next = builder.attention({name, "_next"}, 0, OpNorm, Fp8, 64, 3, 0, 90);
