@@ -29,10 +29,11 @@ needs every feature and no known data corruption or hang.
        run again. The score unit and the value accumulator have not been
        laid out, because a layout at reduced size needs their lane count as
        a parameter, which the RTL does not have yet.
-   * - Gate-level checks cover one FP8 job
-     - ``make gate`` runs one normalized FP8 job on the synthesized netlist
-       and a reset from an unknown state, both zero-delay without SDF. BF16,
-       partial, merge and error jobs run on the RTL only.
+   * - Gate-level checks are zero-delay on one engine and one seed
+     - ``make gate`` runs seven jobs of every kind on the synthesized
+       netlist and a reset from an unknown state, both zero-delay without
+       SDF. Two engines on one memory, a reset in mid-traffic, interrupts
+       and the full queue run on the RTL only.
    * - Memory model cannot tell two jobs apart on one burst
      - An AR carries no job tag, so when a job closed by a read error still
        lists the burst that a later job reads next (neighbouring pieces of a

@@ -86,8 +86,9 @@ flattened design with a trace of the descriptor store outputs. `make pnr`
 lays out the front end, the page walker, the KV read engine, the softmax and
 the merge and write-back unit whole, each alone in its wrapper, and prints a
 row per unit; the score unit and the value accumulator are not laid out yet.
-`make gate` runs one job on the synthesized netlist under Verilator and a
-reset from an unknown state under Icarus Verilog 13 (about half an hour).
+`make gate` runs the job sequence of `top-gate` on the synthesized netlist
+under Verilator and a reset from an unknown state under Icarus Verilog 13
+(about half an hour).
 Every testbench also builds on the macro tiles and models with
 `RAM_VIEW=macros`. Verilator 5.052, slang, Yosys
 0.69 with `read_slang`, SymbiYosys, Python 3 with NumPy and ml-dtypes 0.6.0
@@ -112,8 +113,8 @@ are needed; `.ci/run` installs the Python package.
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.9% after 8 listed exclusions, 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 29 of 30 killed, 1 waived (M26) | `make mutants` |
-| one job on the synthesized netlist, checked against the model | pass | pass (1,266 cycles; Verilator build 1,153 s, 3.6 GB) | `make gate` |
-| control outputs and registers after a reset from an unknown state, netlist | pass | pass (Icarus build 125 s, 4.4 GB) | `make gate` |
+| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,674 cycles; Verilator build 1,315 s, 3.7 GB; run 21 s) | `make gate` |
+| control outputs and registers after a reset from an unknown state, netlist | pass | pass (Icarus build 231 s, 4.4 GB; run 43 s, 1.6 GB) | `make gate` |
 
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
