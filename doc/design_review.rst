@@ -4,8 +4,11 @@ Raipur-ATTN design review
 The architecture was reviewed before any RTL by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a
 concrete case, the plan was fixed, and the fix is part of the
-specification. A second review of the plan added the cases marked S. The
-last column names the test or run that covers each case.
+specification. A second review of the plan added the cases marked S. Later
+changes were reviewed the same way: R for the rebuilt arrays, C for the
+code, A for the area rework, and B for the registered link readies, the
+lane-count parameters and the port timing model of the layout. The last
+column names the test or run that covers each case.
 
 .. list-table::
    :header-rows: 1
@@ -343,8 +346,10 @@ text, and worked the cases below through them.
        design fits only while the five smaller units stay near their
        measured 12,300 um2.
      - low
-     - Each unit is accepted on its ``make synth`` figure and the design
-       on its total.
+     - The split was redrawn to 48,550 um2 in all (front end 850, page
+       walker 1,700, KV read engine 3,250, score unit 17,500, softmax
+       3,450, value accumulator 18,500, merge and write-back 3,300), and
+       the synthesis report checks each unit against it.
      - ``make synth``
    * - A6
      - No timing was shown for the merged value stages, whose budget is
@@ -352,3 +357,35 @@ text, and worked the cases below through them.
      - low
      - Measured by ``make synth-unit`` and ``make synth`` on the final RTL.
      - ``make synth``
+   * - B1
+     - With ``partial_ready`` taken from a flop, the merge still reaches an
+       output from input ports in the same cycle: ``head_tag``,
+       ``head_mark`` and ``head_valid`` through the head abort and the
+       discard of the merge to ``acc_avalid``, and ``compute_job_tag`` and
+       the record count as well. The path from port to port was moved, not
+       removed, and it leaves 739 ps of logic under the port timing model.
+     - medium
+     - The discard comes from a flop copy of the head abort, and the record
+       count and the tag are compared against copies taken at job start.
+     - ``unit-writeback`` (head-state ABORT while a body row waits on the
+       accumulator), ``make pnr-rpa_merge_wb``
+   * - B2
+     - The Constraints section still described one clock and four port
+       delays, without the partner clock, its latency range, the single
+       ideal latency of ``clk``, the uncertainty, the driving cell and the
+       load, so the budgets that a layout is judged against could not be
+       read from it.
+     - low
+     - The section gives every item with its reason, the 739 ps budget of
+       a path from port to port and the reason for one figure on ``clk``
+       (a range there costs every internal path 130 ps).
+     - Document review, ``make pnr``
+   * - B3
+     - The lane-count checks of the score unit and the value accumulator
+       are elaboration-time ``$fatal`` and ``$error``. Verilator reports
+       both as warnings, and the simulation flags carry ``-Wno-fatal``, so
+       a unit build at 48 lanes elaborated and ran.
+     - low
+     - The simulation flags make ``USERERROR`` and ``USERFATAL`` errors.
+       A 48-lane value accumulator now stops the build.
+     - ``make lint`` and every simulation build
