@@ -243,7 +243,10 @@ appears, which costs one cycle a page (129 cycles a page at FP8, d = 128,
 G = 8). The unit retires the K page item with the read of the last row of
 the last pass.
 
-The softmax works by head pair. Its score page buffer is one 128 x 64
+The softmax works by head pair. Scores enter through a two-entry skid
+buffer whose ready is a flip-flop, set when the buffer will have room in the
+next cycle and the job's marker has not yet been taken, so no input port
+reaches ``score_ready``. Its score page buffer is one 128 x 64
 macro, double-buffered by page, whose word holds heads 2p and 2p + 1 of one
 token. A pair transfer at FP8 with d = 64 writes the whole word and a single
 score writes its half under the write mask, so the macro takes one write a
@@ -257,8 +260,8 @@ Every P tile entry of the page's heads is written, two a cycle (heads 2p and
 2p + 1 of one token). The page sum is formed exactly but serially: the
 exponent of the page's largest probability is known at the start of the
 pair, and each probability is aligned to it and added as it leaves its
-pipeline, then rounded once. The tile is handed over 30 cycles after the
-page's last score.
+pipeline, then rounded once. The tile is handed over 31 cycles after the
+page's last score is taken from the link.
 
 The value accumulator pairs each P tile with the next V page item, reads the
 V strips, and updates the accumulator rows. Row ``h * d / 8 + e`` holds

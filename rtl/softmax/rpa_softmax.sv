@@ -13,6 +13,8 @@ module rpa_softmax
 
   localparam int unsigned Tiles = 2;
   localparam row_t LastToken = row_t'(PageTokens - 1);
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
 
   typedef enum logic {
     STATE_RUN,
@@ -27,11 +29,113 @@ module rpa_softmax
     logic                 page_last;  // last head pair of the page
   } side_t;
 
+  typedef struct packed {
+    mark_e mark;
+    tag_t  tag;
+    head_t head;
+    row_t  token;
+    row_t  row_first;
+    row_t  row_last;
+    logic  pair;
+    logic  last;
+    fp32_t score0;
+    fp32_t score1;
+  } score_beat_t;
+
   state_e state;
   logic clear;
+
+  // JOB FIELDS
+  // The fields are registered. A job's first transfer leaves the skid buffer
+  // two cycles after active rises at the earliest, and the fields hold until
+  // active falls after the job's head state.
+  tag_t job_tag;
   logic [HeadCountWidth-1:0] heads;
 
-  assign heads = compute_job.desc.heads;
+  always_ff @(posedge clk) begin
+    job_tag <= compute_job.tag;
+    heads   <= compute_job.desc.heads;
+  end
+
+  // SCORE SKID
+  // The link's ready is a flop, so no input port reaches it. It is set when
+  // the two-entry buffer will have room in the next cycle, which keeps one
+  // transfer a cycle flowing. The link also closes from the cycle after the
+  // job's marker until active falls, because the source may offer the next
+  // job's transfers while the old job is still active.
+  rpa_score_if score_beat ();
+  score_beat_t skid_in;
+  score_beat_t skid_out;
+  logic skid_push;
+  logic skid_pop;
+  logic [SkidCountWidth-1:0] skid_count;
+  logic [SkidCountWidth-1:0] skid_next;
+  logic link_marker;
+  logic link_closed;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic skid_room;  // mirrored by the registered ready
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign skid_in = '{
+          mark: scores.mark,
+          tag: scores.tag,
+          head: scores.head,
+          token: scores.token,
+          row_first: scores.row_first,
+          row_last: scores.row_last,
+          pair: scores.pair,
+          last: scores.last,
+          score0: scores.score0,
+          score1: scores.score1
+      };
+  assign skid_push = scores.valid && scores.ready;
+  assign skid_pop = score_beat.valid && score_beat.ready;
+  assign skid_next = skid_count + SkidCountWidth'(skid_push) - SkidCountWidth'(skid_pop);
+  assign link_marker = skid_push && scores.mark != MARK_DATA;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !compute_job.active) begin
+      link_closed <= 1'b0;
+    end else if (link_marker) begin
+      link_closed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scores.ready <= 1'b0;
+    end else begin
+      scores.ready <= (skid_next != SkidCountWidth'(SkidDepth)) && compute_job.active
+          && !link_closed && !link_marker;
+    end
+  end
+
+  rpa_fifo #(
+      .Depth(SkidDepth),
+      .Width($bits(score_beat_t))
+  ) u_score_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (skid_push),
+      .in_ready (skid_room),
+      .in_data  (skid_in),
+      .out_valid(score_beat.valid),
+      .out_ready(score_beat.ready),
+      .out_data (skid_out),
+      .count    (skid_count)
+  );
+
+  assign score_beat.mark = skid_out.mark;
+  assign score_beat.tag = skid_out.tag;
+  assign score_beat.head = skid_out.head;
+  assign score_beat.token = skid_out.token;
+  assign score_beat.row_first = skid_out.row_first;
+  assign score_beat.row_last = skid_out.row_last;
+  assign score_beat.pair = skid_out.pair;
+  assign score_beat.last = skid_out.last;
+  assign score_beat.score0 = skid_out.score0;
+  assign score_beat.score1 = skid_out.score1;
 
   // INTAKE
   logic job_match;
@@ -50,31 +154,31 @@ module rpa_softmax
   logic group_take;
   group_t group;
 
-  assign job_match = compute_job.active && scores.tag == compute_job.tag;
+  assign job_match = compute_job.active && score_beat.tag == job_tag;
 
   always_comb begin
-    scores.ready = 1'b0;
+    score_beat.ready = 1'b0;
     if (state == STATE_RUN && job_match) begin
-      scores.ready = (scores.mark == MARK_DATA) ? accept : drained;
+      score_beat.ready = (score_beat.mark == MARK_DATA) ? accept : drained;
     end
   end
 
-  assign take = scores.valid && scores.ready && scores.mark == MARK_DATA;
-  assign marker_take = scores.valid && scores.ready && scores.mark != MARK_DATA;
+  assign take = score_beat.valid && score_beat.ready && score_beat.mark == MARK_DATA;
+  assign marker_take = score_beat.valid && score_beat.ready && score_beat.mark != MARK_DATA;
 
   rpa_softmax_intake u_intake (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
       .heads        (heads),
-      .head         (scores.head),
-      .token        (scores.token),
-      .row_first    (scores.row_first),
-      .row_last     (scores.row_last),
-      .pair         (scores.pair),
-      .last         (scores.last),
-      .score0       (scores.score0),
-      .score1       (scores.score1),
+      .head         (score_beat.head),
+      .token        (score_beat.token),
+      .row_first    (score_beat.row_first),
+      .row_last     (score_beat.row_last),
+      .pair         (score_beat.pair),
+      .last         (score_beat.last),
+      .score0       (score_beat.score0),
+      .score1       (score_beat.score1),
       .accept       (accept),
       .take         (take),
       .busy         (intake_busy),
@@ -286,7 +390,7 @@ module rpa_softmax
     end
   end
 
-  assign prob_tiles.tag = compute_job.tag;
+  assign prob_tiles.tag = job_tag;
   assign handoff = state == STATE_RUN && prob_tiles.valid && prob_tiles.ready;
   assign tile_marker_handshake = state == STATE_MARKER && prob_tiles.valid && prob_tiles.ready;
 
@@ -308,7 +412,7 @@ module rpa_softmax
 
   assign head_state.valid = state == STATE_MARKER && !head_state_sent;
   assign head_state.mark = marker_mark;
-  assign head_state.tag = compute_job.tag;
+  assign head_state.tag = job_tag;
   assign head_state.runmax = final_runmax;
   assign head_state.sum = final_sum;
   assign head_state.empty = final_empty;
@@ -327,7 +431,7 @@ module rpa_softmax
     end else if (state == STATE_RUN) begin
       if (marker_take) begin
         state            <= STATE_MARKER;
-        marker_mark      <= scores.mark;
+        marker_mark      <= score_beat.mark;
         tile_marker_sent <= 1'b0;
         head_state_sent  <= 1'b0;
       end

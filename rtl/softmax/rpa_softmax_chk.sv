@@ -13,6 +13,12 @@ module rpa_softmax_chk
     input tag_t                      job_tag,
     input logic [HeadCountWidth-1:0] heads,
 
+    // SCORE LINK AND SKID BUFFER
+    input logic  link_valid,
+    input logic  link_ready,
+    input mark_e link_mark,
+    input logic  skid_room,
+
     // SCORES TAKEN
     input logic  score_valid,
     input logic  score_ready,
@@ -100,6 +106,32 @@ module rpa_softmax_chk
       .ready  (state_ready),
       .payload({state_mark, state_tag, state_runmax, state_sum, state_empty, state_poison})
   );
+
+  // SCORE SKID
+  // Outside reset the registered ready must equal the room in the skid buffer
+  // from the cycle after active rises until the job's marker is taken. Ready
+  // without room drops a transfer, and room without ready costs a cycle of
+  // the link.
+  logic job_active_q;
+  logic link_marker_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_active_q     <= 1'b0;
+      link_marker_seen <= 1'b0;
+    end else begin
+      job_active_q <= job_active;
+      if (!job_active) begin
+        link_marker_seen <= 1'b0;
+      end else if (link_valid && link_ready && link_mark != MARK_DATA) begin
+        link_marker_seen <= 1'b1;
+      end
+    end
+  end
+
+  score_ready_is_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_ready == (skid_room && job_active_q && !link_marker_seen));
 
   tile_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tile_we));
@@ -251,10 +283,14 @@ bind rpa_softmax rpa_softmax_chk u_softmax_chk (
     .job_active     (compute_job.active),
     .job_tag        (compute_job.tag),
     .heads          (heads),
-    .score_valid    (scores.valid),
-    .score_ready    (scores.ready),
-    .score_mark     (scores.mark),
-    .score_last     (scores.last),
+    .link_valid     (scores.valid),
+    .link_ready     (scores.ready),
+    .link_mark      (scores.mark),
+    .skid_room      (skid_room),
+    .score_valid    (score_beat.valid),
+    .score_ready    (score_beat.ready),
+    .score_mark     (score_beat.mark),
+    .score_last     (score_beat.last),
     .tile_we        (prob_tiles.we),
     .tile_wbuf      (prob_tiles.wbuf),
     .tile_whead     (prob_tiles.whead),

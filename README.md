@@ -97,11 +97,11 @@ are needed; `.ci/run` installs the Python package.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.50% / 98.35% / 98.18% / 98.01% | `make top-perf_port` |
+| read port busy, FP8, d = 128, 4,096 tokens, G = 1 / 2 / 3 / 4 | at least 85% | 98.50% / 98.34% / 98.18% / 98.01% | `make top-perf_port` |
 | read port busy, stream of 64 back-to-back 64-token jobs, FP8, d = 128, G = 4 | none | 97.98% | `make top-perf_port` |
 | score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.38% | `make top-perf_mult` |
 | score multipliers busy, FP8, d = 64, G = 8 | none | 88.34% (first version 87.7%) | `make top-perf_mult` |
-| score multipliers and read port busy, BF16, d = 128, G = 8 | none | 93.03% and 93.17% | `make top-perf_mult` |
+| score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
 | output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
 | output elements beyond 4 BF16 ulp | none | none | same |
 | standard-cell area, macros excluded | under 50,000 um2 | 44,506 um2 | `make synth` |
