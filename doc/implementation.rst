@@ -755,7 +755,8 @@ In the merge and write-back unit the worst setup path runs from the
 this input needs for its registers lie on that path too, and the two port
 delays leave it 889 ps, so little margin is left for routing. Since that
 run ``partial_ready`` comes from a flip-flop in front of a two-entry skid
-buffer, which removes the path from port to port. The unit has not been laid
+buffer, and the add request, the row read and the head state ready no longer
+depend on an input port in the same cycle. The unit has not been laid
 out again.
 
 The score unit and the value accumulator have not been laid out. They are

@@ -37,6 +37,7 @@ module rpa_merge_wb
   localparam int unsigned StoreAddrWidth = $clog2(StoreRows);
   localparam int unsigned StoreMacroDepth = 64;
   localparam int unsigned BeatCountWidth = 8;
+  localparam int unsigned PartCountWidth = $clog2(MaxPartials + 1);
   localparam int unsigned HeaderBeats = 8;
   localparam int unsigned MagnitudeWidth = RunMaxWidth;
   localparam int unsigned LeadWidth = $clog2(RunMaxWidth);
@@ -92,6 +93,8 @@ module rpa_merge_wb
   logic job_start;
   logic collect;
   op_e job_op;
+  tag_t job_tag;
+  logic [PartCountWidth-1:0] job_part_count;
   logic merge_phase;
   logic job_merge;
   logic job_partial;
@@ -103,6 +106,7 @@ module rpa_merge_wb
   // END EVENTS
   logic head_seen;
   logic head_abort;
+  logic head_abort_q;
   logic acc_taken;
   logic acc_abort;
   logic marker_seen;
@@ -172,20 +176,24 @@ module rpa_merge_wb
   data_t store_rdata;
 
   // JOB CONTROL
-  // The descriptor is held steady while the job is active, so its fields are
-  // used as they are. The operation alone is registered, because it selects the
-  // store ports and fans out to every bit of them.
+  // The descriptor is held steady while the job is active. The fields that
+  // steer the handshakes and the store ports are still copied at job start, so
+  // that no job input reaches an output port of the unit in the same cycle.
   assign job_start = (state == WB_IDLE) && compute_job.active;
   assign collect = (state == WB_COLLECT);
   assign job_merge = (job_op == OP_MERGE);
   assign job_partial = (job_op == OP_ATTN_PARTIAL);
 
   always_ff @(posedge clk) begin
-    if (job_start) job_op <= compute_job.desc.op;
+    if (job_start) begin
+      job_op         <= compute_job.desc.op;
+      job_tag        <= compute_job.tag;
+      job_heads      <= compute_job.desc.heads;
+      job_dim128     <= compute_job.desc.dim128;
+      job_part_count <= compute_job.desc.part_count;
+    end
   end
 
-  assign job_heads = compute_job.desc.heads;
-  assign job_dim128 = compute_job.desc.dim128;
   assign head_used = NumHeads'((1 << job_heads) - 1);
 
   assign events_done = head_seen && acc_taken && marker_seen;
@@ -243,14 +251,27 @@ module rpa_merge_wb
   // The head state stays on its link until the job reports, and its fields are
   // read from there. Taking it only at the end saves a copy and costs nothing,
   // because the softmax has no other job to start before this one is done.
+  // The report is reached only after the head state has been seen, and the
+  // state is held on its link until taken, so the ready needs no other term.
   assign head_seen = (state != WB_IDLE) && (state != WB_RELEASE) && head_state.valid
-      && (head_state.tag == compute_job.tag);
+      && (head_state.tag == job_tag);
   assign head_abort = head_seen && (head_state.mark == MARK_ABORT);
   assign head_sums = head_state.sum;
-  assign head_state.ready = (state == WB_REPORT) && head_seen;
+  assign head_state.ready = (state == WB_REPORT);
+
+  // The merge is stopped by a registered copy of the abort, so that the head
+  // state link does not reach the add request. The abort stays on its link, and
+  // a row already offered is kept until taken, so the delay changes no result.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_abort_q <= 1'b0;
+    end else begin
+      head_abort_q <= head_abort;
+    end
+  end
 
   // ACCUMULATOR END EVENT
-  assign acc.eready = collect && !acc_taken && (acc.etag == compute_job.tag);
+  assign acc.eready = collect && !acc_taken && (acc.etag == job_tag);
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
@@ -304,12 +325,12 @@ module rpa_merge_wb
       .rst_n       (rst_n),
       .clear       (job_start),
       .collect     (collect),
-      .tag         (compute_job.tag),
+      .tag         (job_tag),
       .merge_job   (job_merge),
       .heads       (job_heads),
       .dim128      (job_dim128),
-      .part_count  (compute_job.desc.part_count),
-      .discard     (head_abort || acc_abort),
+      .part_count  (job_part_count),
+      .discard     (head_abort_q || acc_abort),
       .partial_in  (partial_beat),
       .add_valid   (acc.avalid),
       .add_ready   (acc.aready),

@@ -20,6 +20,8 @@ module tb_writeback;
   localparam int unsigned CycleLimit = 4_000_000;
   localparam int unsigned AddLatency = 4;
   localparam int unsigned RandomJobs = 40;
+  localparam int unsigned AbortWaitLimit = 20_000;
+  localparam int unsigned AddBlockCycles = 8;
   localparam longint unsigned AddrMask = (64'd1 << AddrWidth) - 1;
 
   // Output of 1,024 BF16 elements at four a cycle, plus the read, lane, store and bus pipelines
@@ -99,6 +101,7 @@ module tb_writeback;
     run_e run = RUN_CHECKED;
     bit measure = 0;  // head state well ahead of the end event and no bus backpressure
     bit stall = 0;  // long stalls of the W channel and slow write responses
+    bit abort_on_add = 0;  // head state abort sent while a body row waits on the add port
     op_e op;
     int heads;
     bit dim128;
@@ -764,6 +767,15 @@ module tb_writeback;
       end
       finish_job(job);
     end
+
+    // Head state abort while a merge body row waits on the add port
+    job = new_job(OP_MERGE, 4, 1, 64'h00_0014_0000);
+    job.part_count = 3;
+    fill_heads(job, -1, -1, -1);
+    fill_records(job);
+    job.head_mark = MARK_ABORT;
+    job.abort_on_add = 1;
+    finish_job(job);
   endtask
 
   // ACCUMULATOR MODEL
@@ -781,8 +793,14 @@ module tb_writeback;
   int last_add_cycle = 0;
   int event_cycle = 0;
   int add_ready_percent = 70;
+  int add_block_until = 0;  // add port not ready before this cycle
+  int abort_arrival = -1;  // cycle in which a head state abort met a waiting body row
+  int arrival_adds = 0;  // adds taken from that cycle on
+  logic add_blocked;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  assign add_blocked = (cycle < add_block_until);
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_stream.free_slots == 0) store_full_cycles++;
@@ -797,7 +815,7 @@ module tb_writeback;
   end
 
   always @(posedge clk) begin
-    acc.aready <= rst_n && ($urandom_range(0, 99) < add_ready_percent);
+    acc.aready <= rst_n && !add_blocked && ($urandom_range(0, 99) < add_ready_percent);
     if (!rst_n) begin
       add_due.delete();
       add_rows.delete();
@@ -814,6 +832,7 @@ module tb_writeback;
         adds_seen++;
         last_add_cycle = cycle;
         if (abort_cycle >= 0 && cycle >= abort_cycle) late_adds++;
+        if (abort_arrival >= 0 && cycle >= abort_arrival) arrival_adds++;
       end
       if (add_due.size() != 0 && add_due[0] <= cycle) begin
         for (int lane = 0; lane < AccPerRow; lane++) begin
@@ -966,7 +985,23 @@ module tb_writeback;
       job = jobs[index];
       wait_epoch(job, skip);
       if (skip) continue;
-      if (!job.measure) repeat ($urandom_range(0, 40)) @(negedge clk);
+      if (!job.measure && !job.abort_on_add) repeat ($urandom_range(0, 40)) @(negedge clk);
+
+      // Wait for a body row that is not taken, keep the add port busy for a
+      // while, and send the abort in the second cycle of the wait.
+      if (job.abort_on_add) begin
+        int waited;
+        waited = 0;
+        while (!(acc.avalid && !acc.aready) && epoch == job.epoch && waited < AbortWaitLimit) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (acc.avalid && !acc.aready) begin
+          add_block_until = cycle + 1 + AddBlockCycles;
+          @(negedge clk);
+          if (acc.avalid && !acc.aready) abort_arrival = cycle;
+        end
+      end
       for (int head = 0; head < NumHeads; head++) begin
         runmax[head] = job.runmax[head];
         sums[head]   = job.head_sum[head];
@@ -1099,6 +1134,17 @@ module tb_writeback;
       $error("job %0d: done_nan %0d, expected %0d", job.index, nan, job.expect_nan);
       job_errors++;
     end
+    if (job.abort_on_add) begin
+      if (abort_arrival < 0) begin
+        $error("job %0d: no body row waited on the add port when the head state abort came",
+               job.index);
+        job_errors++;
+      end else if (arrival_adds != 1) begin
+        $error("job %0d: %0d merge adds from the head state abort on, expected one", job.index,
+               arrival_adds);
+        job_errors++;
+      end
+    end
     // Only an add already offered may follow an abort on another input
     if (late_adds > 1) begin
       $error("job %0d: %0d merge adds after an abort", job.index, late_adds);
@@ -1207,6 +1253,8 @@ module tb_writeback;
       burst_base = total_bursts;
       abort_cycle = -1;
       late_adds = 0;
+      abort_arrival = -1;
+      arrival_adds = 0;
       adds_seen = 0;
       w_beats_seen = 0;
       compute_job.desc = desc;
