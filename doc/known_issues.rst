@@ -11,12 +11,6 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - Value accumulator over its allocation
-     - 17,935 um2 in ``make synth`` against the 17,500 um2 of our own split
-       of the budget. The design as a whole is 44,506 um2 against 50,000,
-       and the score unit is 3,576 um2 under its allocation. The value
-       lanes carry a 26-bit ripple product adder per lane, which maps to a
-       chain of ``FAx1`` cells and keeps the unit's deepest path at +268 ps.
    * - Layout not complete
      - ``make pnr`` lays out the front end, the page walker and the
        softmax with every net routed, no router violation and no negative
@@ -61,3 +55,16 @@ needs every feature and no known data corruption or hang.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.
+   * - Partner latency of the port timing model is one pair for both corners
+     - The source latency of the partner clock (150 to 280 ps) brackets the
+       units' median insertion delays at WC and applies at BC too, where
+       every tree is about 40% faster. BC hold at the outputs is therefore
+       checked against a later partner than the chip would have, which adds
+       hold buffers in front of the outputs of the units with the shortest
+       trees. The model errs on the safe side, and the buffer counts are in
+       the layout report.
+   * - Array layouts are reduced-size
+     - The score unit and the value accumulator are laid out at 32 lanes of
+       128. Their broadcast wires across the full-width array and the
+       maximum tree over 128 lanes are not in any layout, and the
+       full-width units are timed only in ``make synth``, without wires.
