@@ -58,11 +58,11 @@ needs every feature and no known data corruption or hang.
    * - Partner latency of the port timing model is one pair for both corners
      - The source latency of the partner clock (150 to 280 ps) brackets the
        units' median insertion delays at WC and applies at BC too, where
-       every tree is about 40% faster. BC hold at the outputs is therefore
-       checked against a later partner than the chip would have, which adds
-       hold buffers in front of the outputs of the units with the shortest
-       trees. The model errs on the safe side, and the buffer counts are in
-       the layout report.
+       every tree takes about half its WC delay. BC hold at the outputs is
+       therefore checked against a later partner than the chip would have,
+       which adds hold buffers in front of the outputs of the units with
+       the shortest trees. The model errs on the safe side, and the buffer
+       counts are in the layout report.
    * - Array layouts are reduced-size
      - The score unit and the value accumulator are laid out at 32 lanes of
        128. Their broadcast wires across the full-width array and the
