@@ -89,6 +89,7 @@ module rpa_softmax_intake
   row_t  row_first_q1;
   row_t  row_last_q1;
   logic  pair_q1;
+  logic  pair_select_q1;  // copy for the score select
   logic  last_q1;
   logic  bank_q1;
   fp32_t score0_q1;
@@ -114,6 +115,12 @@ module rpa_softmax_intake
     score1_q1    <= score1;
   end
 
+  // The score select has its own copy of the pair flag, so that the flag that
+  // feeds the group end and the stall drives a handful of loads. The block
+  // carries keep because yosys merges flip-flops that share a D input.
+  (* keep *)
+  always_ff @(posedge clk) pair_select_q1 <= pair;
+
   logic [Lanes-1:0] lane_valid;
   fp32_t [Lanes-1:0] lane_score;
   logic group_start_q1;
@@ -121,7 +128,7 @@ module rpa_softmax_intake
   assign lane_valid[0] = pair_q1 || !head_q1[0];
   assign lane_valid[1] = pair_q1 || head_q1[0];
   assign lane_score[0] = score0_q1;
-  assign lane_score[1] = pair_q1 ? score1_q1 : score0_q1;
+  assign lane_score[1] = pair_select_q1 ? score1_q1 : score0_q1;
   assign group_start_q1 = token_q1 == row_first_q1 && !head_q1[0];
   assign group_end_q1 = token_q1 == row_last_q1
       && (pair_q1 || head_q1[0] || HeadCountWidth'(head_q1) == heads - HeadCountWidth'(1));
