@@ -108,7 +108,6 @@ module rpa_softmax_intake
     token_q1     <= token;
     row_first_q1 <= row_first;
     row_last_q1  <= row_last;
-    pair_q1      <= pair;
     last_q1      <= last;
     bank_q1      <= write_bank;
     score0_q1    <= score0;
@@ -116,8 +115,11 @@ module rpa_softmax_intake
   end
 
   // The score select has its own copy of the pair flag, so that the flag that
-  // feeds the group end and the stall drives a handful of loads. The block
-  // carries keep because yosys merges flip-flops that share a D input.
+  // feeds the group end and the stall drives a handful of loads. Both blocks
+  // carry keep because yosys merges flip-flops that share a D input.
+  (* keep *)
+  always_ff @(posedge clk) pair_q1 <= pair;
+
   (* keep *)
   always_ff @(posedge clk) pair_select_q1 <= pair;
 
