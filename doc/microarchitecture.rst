@@ -203,9 +203,9 @@ Compute side
 
 The score unit and the value accumulator take their lane count as a
 parameter (``Lanes``), which is 128 in the shipped top. A smaller count
-(32 or 64) builds the same array with a key row, a value strip and a head
-dimension scaled by the same factor, and is used only to lay the units out
-at a reduced size.
+(32 or 64, and 96 in the value accumulator) builds the same array with a
+key row, a value strip and a head dimension scaled by the same factor, and
+is used only to lay the units out at a reduced size.
 
 The score unit keeps the current and the next job's query in a query store
 of two job slots, found by tag, so the next job's query can arrive while
