@@ -64,8 +64,21 @@ over that size, and the list is empty.
 Constraints
 -----------
 
-``syn/constraint.sdc`` holds one clock and the port delays. There are no
-timing exceptions.
+``syn/constraint.sdc`` holds the clock, a virtual clock for the partners at
+the ports, and the port delays. There are no timing exceptions.
+
+On the chip, the flip-flops that launch into a unit's inputs and capture
+its outputs sit on the chip's clock tree, which is balanced to the unit's
+own sinks. We therefore time every port against the virtual clock
+``clk_port``, with the same period and a source latency that stands for
+the partner's insertion delay. The latency is a range, one pair of figures
+for the whole design. Its minimum is no larger than the smallest median
+insertion delay to flip-flops among the laid-out units, and its maximum no
+smaller than the largest, both at WC after extraction (see Layout). OpenSTA
+takes the early figure where it makes a check harder (hold at the inputs,
+setup at the outputs) and the late one elsewhere (setup at the inputs, hold
+at the outputs). ``syn/pnr_summary.py`` fails when a unit's median falls
+outside the range.
 
 .. list-table::
    :header-rows: 1
@@ -76,6 +89,16 @@ timing exceptions.
    * - ``clk``
      - 2,222 ps
      - 450 MHz
+   * - ``clk_port`` source latency
+     - 150 to 280 ps
+     - partner insertion delay, brackets the unit medians
+   * - ``clk`` ideal latency before clock tree synthesis
+     - 215 ps
+     - middle of the range, so that port paths see the partner range
+       before the tree is built
+   * - setup uncertainty
+     - 20 ps
+     - cycle-to-cycle jitter of the chip clock
    * - input delay, max
      - 667 ps
      - 30% of the period, for an APB or AXI partner that launches from a
@@ -89,11 +112,30 @@ timing exceptions.
    * - output delay, min
      - 50 ps
      - a short partner path, as for inputs
+   * - driving cell of every input but ``clk``
+     - ``BUFx2_ASAP7_75t_R``
+     - the output stage of a partner flop
+   * - load of every output
+     - 4 fF
+     - a few gate inputs and a short wire on the partner side
 
 The delays apply to every port except ``clk``, and ``rst_n`` is included.
 The reset net fans out to every control flop and gets its buffer tree only
 in placement, so before placement we judge timing on data paths. The report
 lists paths that start at ``rst_n`` apart from the others.
+
+Two points of the model are worth knowing:
+
+- ``clk`` gets one ideal latency, not the range. OpenSTA would put the late
+  figure of a range at the launch and the early one at the capture of every
+  internal path, which takes the whole spread (130 ps) from each of them.
+  With one figure the internal paths see no change, and the port paths of
+  synthesis lose half the spread at most.
+- The figures are WC figures and apply at BC too, where every tree is
+  faster. BC hold at the outputs is therefore checked against a partner
+  about a third later than it would be, which costs hold buffers in front
+  of the outputs of the units with the shortest trees. We keep one pair, as
+  the chip does, and report the hold buffers of each unit.
 
 Memories
 --------
@@ -131,14 +173,13 @@ Every RAM goes through ``rpa_ram_1r1w``. The design has 79 macros.
 Results
 -------
 
-``make synth`` with the settings above gave the figures below. Yosys took
-35 minutes on a shared machine, and the design has 413,425 standard cells
-and 79 macros. Areas are from the slow-corner Liberty, in um2, macros
-excluded. The allocation of the total is the requirement, and those of the
-units are our own split of it. The column "previous" is the previous
-release, before the full-adder map and the rework of the two arrays, and
-"first version" is the first synthesis, before the units were rebuilt for
-area.
+``make synth`` with the settings above gave the figures below. The design
+has 416,281 standard cells and 79 macros. Areas are from the slow-corner
+Liberty, in um2, macros excluded. The allocation of the total is the
+requirement, and those of the units are our own split of it (48,550 um2 in
+all). The column "previous" is the previous release, before the registered
+link readies of the softmax and the merge and write-back unit, and "first
+version" is the first synthesis, before the units were rebuilt for area.
 
 .. list-table::
    :header-rows: 1
@@ -154,111 +195,125 @@ area.
      - 6,883
      - 796
      - 278
-     - 1,000
-     - 805
+     - 850
+     - 796
      - 737
    * - ``rpa_page_walker``
      - 12,293
      - 1,453
      - 472
-     - 2,000
-     - 1,664
+     - 1,700
+     - 1,453
      - 1,620
    * - ``rpa_kv_reader``
      - 25,282
      - 3,179
      - 1,366
-     - 4,500
-     - 3,194
+     - 3,250
+     - 3,179
      - 4,117
    * - ``rpa_score_unit``
-     - 140,573
-     - 14,924
+     - 139,987
+     - 14,929
      - 2,737
-     - 18,500
-     - 21,575
+     - 17,500
+     - 14,924
      - 33,820
    * - ``rpa_softmax``
-     - 28,315
+     - 29,052
+     - 3,283
+     - 789
+     - 3,450
      - 3,189
-     - 734
-     - 5,500
-     - 3,417
      - 5,058
    * - ``rpa_value_acc``
-     - 170,813
-     - 17,935
+     - 170,735
+     - 17,939
      - 2,853
-     - 17,500
-     - 19,509
+     - 18,500
+     - 17,935
      - 43,313
    * - ``rpa_merge_wb``
-     - 29,265
+     - 32,048
+     - 3,375
+     - 584
+     - 3,300
      - 3,031
-     - 425
-     - 4,500
-     - 3,238
      - 14,911
    * - total
-     - 413,425
-     - 44,506
-     - 8,865
+     - 416,281
+     - 44,953
+     - 9,079
      - 50,000
-     - 53,402
+     - 44,506
      - 103,577
 
-The design is 5,494 um2 (11%) under the budget. The value accumulator is
-435 um2 over its allocation and the other units are within theirs. Setup at
-the slow corner, before placement, passes with a worst slack of +268 ps on
-data paths and +656 ps from ``rst_n``, so every path keeps the 222 ps
-margin. These figures have no wire parasitics and an ideal clock.
+The design is 5,047 um2 (10%) under the budget. The merge and write-back
+unit is 75 um2 over its allocation, because of the skid buffer on its
+partial link and the job field copies, and the other units are within
+theirs. Setup at the slow corner, before placement, passes with a worst
+slack of +245 ps on data paths and +412 ps from ``rst_n``, so every path
+keeps the 222 ps margin. These figures have no wire parasitics, an ideal
+clock and the 20 ps setup uncertainty of the SDC.
 
 ``make synth-unit`` gives each unit alone in its wrapper, where every port
-carries the 30% port delay of the SDC. Some worst paths of these runs start
+carries the port delays of the SDC. Some worst paths of these runs start
 at a port and are slower than in the full design, where the same input
-comes from a register or a macro (218 ps clock to output).
+comes from a register or a macro (218 ps clock to output). The figures
+below are from the current RTL and settings. The score unit and the value
+accumulator are synthesized at the 32 lanes of their layout wrappers, and
+their full-width figures are those of ``make synth`` above.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - lanes
+     - cells
      - area
-     - worst slack, internal path
-     - worst slack, port path
+     - worst data path slack
    * - ``rpa_cmd_frontend``
-     - 790
-     - +1,770
-     - +875
+     - 
+     - 6,937
+     - 804
+     - +693
    * - ``rpa_page_walker``
-     - 1,695
-     - +1,175
-     - +664
-   * - ``rpa_kv_reader``
-     - 3,197
-     - +598
-     - +863
-   * - ``rpa_score_unit``
-     - 14,946
-     - +260
-     - +270
-   * - ``rpa_softmax``
-     - 3,430
-     - +724
-     - +513
-   * - ``rpa_value_acc``
-     - 17,904
-     - +282
-     - +17
-   * - ``rpa_merge_wb``
-     - 3,268
+     - 
+     - 12,388
+     - 1,464
      - +671
-     - +406
+   * - ``rpa_kv_reader``
+     - 
+     - 25,465
+     - 3,199
+     - +577
+   * - ``rpa_score_unit``
+     - 32
+     - 51,319
+     - 5,447
+     - +247
+   * - ``rpa_softmax``
+     - 
+     - 29,006
+     - 3,267
+     - +369
+   * - ``rpa_value_acc``
+     - 32
+     - 49,087
+     - 5,155
+     - -88 (port), +295 (internal)
+   * - ``rpa_merge_wb``
+     - 
+     - 32,245
+     - 3,391
+     - +390
 
-The five smaller units were run on the RTL and flow settings of the
-previous release (their RTL is unchanged since, apart from the front end's
-store read in every offer cycle), so their rows do not include the
-full-adder map. The two array units were run on the current RTL and
-settings.
+The value accumulator's worst path at 32 lanes runs from the ``tile_whead``
+input to the write masks of the P tile macros, 512 loads that synthesis
+leaves unbuffered. In the full design the same signal comes from a softmax
+register, and the path is met there. The merge and write-back unit is
+91 um2 over its allocation here, because the two-entry skid buffer of the
+partial link and the job field copies added 353 um2.
 
 The score array holds its own registered copies of the format flags, one
 per group of two to four lanes, and of the Emax of each 16-lane block. Each
@@ -553,36 +608,36 @@ The ten worst paths with distinct start and end registers, from the
    * - slack
      - depth
      - from, to
-   * - +268
-     - 56
+   * - +245
+     - 55
      - value accumulator lane multiple to its product (``rpa_value_front.sv``)
-   * - +285
-     - 47
-     - score format flag copy to a lane tree row (``rpa_score_lanes.sv``)
-   * - +304
+   * - +282
      - 50
-     - value format flag copy to a pack limit (``rpa_value_front.sv``)
-   * - +344
-     - 36
+     - score half flag copy to a lane tree row (``rpa_score_lanes.sv``)
+   * - +292
+     - 40
      - value group reference to an aligned sum (``rpa_value_align.sv``)
-   * - +370
-     - 44
-     - write-back lane operand to its aligned product (``rpa_wb_lanes.sv``)
-   * - +413
+   * - +321
+     - 49
+     - value operand to a pack limit (``rpa_value_front.sv``)
+   * - +347
      - 45
-     - score constant injection to the scale multiplier sum row (``rpa_fp32_mul.sv``)
-   * - +421
-     - 42
      - score negative-lane count to the exact sum (``rpa_score_array.sv``)
-   * - +489
-     - 43
-     - score job constant to the scale multiplier carry row (``rpa_fp32_mul.sv``)
-   * - +497
-     - 46
-     - value rounding flag copy to a leading-zero count (``rpa_value_round.sv``)
-   * - +511
-     - 35
+   * - +368
+     - 42
+     - write-back lane operand to its aligned product (``rpa_wb_lanes.sv``)
+   * - +436
+     - 37
      - softmax exponent offset to its square (``rpa_softmax_exp.sv``)
+   * - +441
+     - 43
+     - score constant injection to the scale multiplier sum row (``rpa_fp32_mul.sv``)
+   * - +457
+     - 41
+     - value rounding flag to a leading-zero count (``rpa_value_round.sv``)
+   * - +466
+     - 50
+     - softmax running-sum update, operand to result (``rpa_fp32_scale_add.sv``)
 
 Descriptor path
 ---------------
@@ -606,60 +661,180 @@ under ``syn/units`` and synthesized with the full-design settings.
 ``finish``, runs ``syn/corners.tcl`` on the final database and prints one
 row per unit with ``syn/pnr_summary.py``. ``make pnr-<unit>`` lays out a
 single unit, and ``make pnr-report`` prints the rows again from earlier
-runs. Every layout runs on two threads (``PNR_CORES``), ``make -j2 pnr``
-runs two units at a time, and a unit works in ``pnr_<unit>`` under the
-build folder.
+runs. A layout runs on ``PNR_CORES`` threads (two by default), and a unit
+works in ``pnr_<unit>`` under the build folder. The units over 30,000 cells
+need up to about 15 GB each, so they should be run one at a time.
 
-The default list holds the five units under 40,000 cells. The score unit
-and the value accumulator will be added to ``PNR_UNITS`` once their
-redesign is in.
+The score unit and the value accumulator are laid out at a reduced size.
+Each takes its lane count as a parameter (``Lanes``, 128 in the shipped
+top), and the layout wrapper sets 32 lanes, the smallest count the
+structure allows. A reduced unit is the same array with a quarter of the
+lanes and a head dimension scaled with them. It keeps the control, the
+queues and the macros of the full unit. It does not show the broadcast
+wires of the query, key and probability rows across the full-width array,
+nor the maximum tree over 128 lanes, which are the longest wires of the
+full units. At 32 lanes the two units synthesize to 51,319 and 49,087
+cells, more than any whole unit, so no larger count was tried.
 
 A unit passes when every net is routed, the detailed router leaves no
 violation, and neither setup nor hold slack after extraction is negative at
 WC or BC, with ``syn/constraint.sdc`` as it is. The flow's own report gives
 the worst slack over both corners together, so ``syn/corners.tcl`` reads
-the extracted parasitics, writes the worst slack of each corner and counts
-the nets that have no wire (``6_corners.rpt`` in the reports folder). The
-summary exits with an error when a unit misses the rule or when a report, a
-section or a line is missing or cannot be parsed.
+the extracted parasitics, writes the worst slack of each corner, counts
+the nets that have no wire and the hold buffers the resizer inserted, and
+measures the clock insertion delay: the minimum, median and maximum over
+flip-flops and the maximum over macros, at WC and at BC
+(``6_corners.rpt`` in the reports folder). The summary exits with an error
+when a unit misses the rule, when a unit's WC median lies outside the
+partner latency range of the SDC, or when a report, a section or a line is
+missing or cannot be parsed.
 
 The layout settings are in ``syn/config.mk``, after the synthesis settings:
 
 - ``CORE_UTILIZATION = 40`` and ``PLACE_DENSITY = 0.60``. The utilization
-  includes the macros. The reader runs at 30%, because its 40 macros and
+  includes the macros. The reader runs at 36%, because its 40 macros and
   their halos leave the macro placer no tiling at 40%.
 - ``MACRO_PLACE_HALO = 4 4``, wider than the 2 um halo of the power grid.
   The register files have a dense column of M4 pins along each long edge,
   and the halo keeps tracks free for them.
-- ``HOLD_SLACK_MARGIN = 20``. Hold is repaired to +20 ps in clock tree and
-  global routing, because nothing repairs it after detailed routing.
-- ``syn/hold_buffers.tcl`` raises the resizer's cap on new buffers from 20%
-  to 60% of the instances (see below).
+- ``IO_CONSTRAINTS`` names ``syn/clock_pin.tcl``, which places the clock
+  pin before the pin placer runs (see Clock tree).
+- ``CTS_CLUSTER_SIZE = 100`` and ``CTS_CLUSTER_DIAMETER = 120``, so that a
+  leaf buffer drives up to 100 sinks within 120 um.
+- ``HOLD_SLACK_MARGIN = 40``. Hold is repaired to +40 ps in clock tree
+  synthesis and global routing, because nothing repairs it after detailed
+  routing, and the estimated clock wires of those steps are slower than the
+  extracted ones (see Clock tree).
 
-Hold at the ports
-~~~~~~~~~~~~~~~~~
+The resizer keeps its default cap of new buffers. No unit needs more under
+the port timing model of the Constraints section.
 
-After clock tree synthesis the clock reaches the registers and macros of
-the page walker 120 to 240 ps after the clock port at WC, while the SDC
-lets an input change 50 ps after the edge. Every input bit that is
-captured therefore needs a chain of hold buffers about one insertion delay
-long, and the chain must cover both corners. The page walker writes the
-256-bit table read data straight into its macros, which need 50 ps of
-hold, and took 5,777 hold buffers. With the resizer's default cap it
-stopped at 3,413 buffers and -77 ps, so the cap is raised for every unit.
-The front end took 818.
+Paths from port to port
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A path from an input port to an output port of a unit takes both port
+budgets, 739 ps of logic at WC under the constraints above, and grows with
+the wiring of both partners. The readies of the softmax score link and of
+the merge and write-back partial link come from flip-flops in front of
+two-entry skid buffers, and the merge's add request, row read and head
+state ready come from registered state. A cone search on each wrapper
+(Yosys, ``proc`` and ``flatten``, stopping at flip-flops and memories)
+finds the paths that remain:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - from
+     - to
+     - reason
+   * - front end, KV read engine, merge and write-back
+     - ``rst_n``
+     - ``pready`` and ``irq``, ``arvalid`` and ``rready``, ``awvalid``,
+       ``wvalid`` and ``bready``
+     - these outputs are forced low from the first reset edge, so that no
+       port takes a transfer in reset
+   * - merge and write-back
+     - ``acc_etag``
+     - ``acc_eready``
+     - the end event is taken only with the job's own tag (one tag
+       comparator)
+   * - score unit
+     - ``query_valid``, ``query_tag``, ``query_mark``
+     - ``query_ready``
+     - the query goes to the store slot of its tag, and the ready is that
+       slot's state
+   * - value accumulator
+     - ``tile_*``, ``page_*``, ``compute_job_active``, ``compute_job_tag``
+     - ``tile_ready``, ``page_ready``, ``stage_ren``
+     - a P tile and a V page item are taken together, and the first strip
+       read goes out in the same cycle
+   * - value accumulator
+     - ``page_slot``
+     - ``stage_addr``
+     - the staging row of that first read
+   * - value accumulator
+     - ``acc_arow``, ``acc_afresh``, ``acc_ren``
+     - ``acc_aready``
+     - a merge add waits while it meets a row update or a row read
+   * - value accumulator
+     - ``compute_job_tag``
+     - ``acc_etag``
+     - the end event carries the job's tag
+
+The page walker and the softmax have none.
+
+Clock tree
+~~~~~~~~~~
+
+Under the earlier constraints, which timed the ports against the ideal
+clock edge, most of the hold buffering came from the constraints. Every
+captured input bit needed a chain about one insertion delay long (5,777
+buffers in the page walker, 12,203 in the reader). The partner clock of the
+Constraints section removes that. What is left is the spread between the
+units' own insertion delays, because one pair of figures must hold for all
+of them.
+
+We measured the reader's tree after clock tree synthesis on one placed
+database with the flow's estimated parasitics (WC, median over flip-flops
+and maximum over macros):
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - flip-flops, median
+     - macros, maximum
+   * - flow defaults, clock pin where the pin placer put it (a corner), 30%
+     - 463
+     - 577
+   * - smaller clock buffers only, or larger ones only
+     - 431 to 500
+     - 555 to 576
+   * - macro clusters of two within 30 um
+     - 417
+     - 617
+   * - clock pin at the middle of the south edge
+     - 417
+     - 532
+   * - the same, leaf clusters of 100 within 120 um
+     - 394
+     - 506
+   * - the same, 36% utilization
+     - 369
+     - 448
+   * - the same, clock pin on M7 over the middle of the core
+     - 281
+     - 365
+
+The tree itself is regular: about 45 ps per level of ``BUFx24`` at WC, six
+levels for the reader's 4,700 flip-flops over 150 um, and a trunk from the
+pin to the root of the tree. With the pin on the edge the trunk took 140 ps
+(an unbuffered wire of about 100 um, 62 ps, and a root buffer driven with a
+200 ps slew). Moving the pin over the middle of the core removes it. The
+reader, the score unit and the value accumulator therefore take the clock
+on an M7 pin at the center of the core (``RPA_CLOCK_PIN = center``), where
+the chip tree can drop it. The smaller units keep the pin at the middle of
+the south edge. The power grid uses M1, M2, M5 and M6, so M7 is free over
+the core.
+
+The estimated clock wires of clock tree synthesis are slower than the
+extracted ones. The front end's median at WC was 223 ps after clock tree
+synthesis and 176 ps after extraction, and the page walker's 218 and 176
+ps. The medians that the partner range must bracket are those after
+extraction, which the layout report prints.
 
 Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. These layouts were synthesized before ``ADDER_MAP_FILE``
-named the full-adder map, so their netlists are not those of the current
-settings, and they have not been run again. Slacks are in ps after
-extraction, areas in um2. The cell
-count is taken after layout and includes tap cells, tie cells and the
-buffers added by the flow. The run time adds up the flow steps from
-synthesis to the corner report, on a machine shared with other jobs.
+pnr-<unit>`` on the current RTL, settings and constraints. Slacks are in
+ps after extraction, areas in um2. The cell count is taken after layout and
+includes tap cells, tie cells and the buffers added by the flow. The clock
+column gives the insertion delay at WC after extraction in ps: minimum,
+median and maximum over flip-flops, and the maximum over macros. The run
+time adds up the flow steps from synthesis to the corner report, on a
+machine shared with other layouts.
 
 .. list-table::
    :header-rows: 1
@@ -674,91 +849,87 @@ synthesis to the corner report, on a machine shared with other jobs.
      - hold BC
      - router violations
      - unrouted nets
+     - clock WC
+     - hold buffers
      - run time
      - peak memory
      - result
    * - ``rpa_cmd_frontend``
-     - 11,131
-     - 6,618
-     - 43.0%
-     - +425.0
-     - +683.1
-     - +76.9
-     - +15.9
+     - 12,398
+     - 6,662
+     - 44.0%
+     - +338.8
+     - +587.1
+     - +61.4
+     - +16.0
      - 0
      - 0
-     - 0.65 h
+     - 145/162/177/154
+     - 1,969
+     - 0.91 h
      - 3.7 GB
      - pass
    * - ``rpa_page_walker``
-     - 22,828
-     - 6,565
-     - 49.0%
-     - +574.1
-     - +1,077.4
-     - +52.7
-     - +22.4
+     - 16,106
+     - 5,975
+     - 43.0%
+     - +490.6
+     - +970.1
+     - +47.5
+     - +6.7
      - 0
      - 0
-     - 0.99 h
-     - 5.2 GB
+     - 144/164/176/150
+     - 1,515
+     - 1.24 h
+     - 4.8 GB
      - pass
-   * - ``rpa_softmax``
-     - 31,970
-     - 9,255
-     - 42.0%
-     - +156.8
-     - +553.5
-     - +47.1
-     - +3.1
+   * - ``rpa_kv_reader``
+     - 49,425
+     - 35,874
+     - 40.0%
+     - +391.4
+     - +620.8
+     - +50.3
+     - +5.9
      - 0
      - 0
-     - 1.06 h
-     - 7.8 GB
+     - 220/257/312/286
+     - 4,769
+     - 1.75 h
+     - 16.6 GB
      - pass
 
-The reader does not route. Its clock tree puts the clock at the
-registers up to about 500 ps and at the macros up to 550 ps after the
-clock port at WC, in a core of 43,000 um2. The macro branch alone has an
-average sink wire of 295 um, so even the registered reorder-buffer data
-needs hold buffers in front of its macros. Clock tree synthesis inserted
-12,203 hold buffers and left +12.9 ps of setup slack on the path from the
-issue state to ``cmd_ready``. Global routing then stops with 272 overflows
-(GRT-0116) around the read data pins on the left edge, where the hold
-buffers crowd together. The next step is a shorter clock insertion delay
-for this unit, through the clock tree settings for macros or a placement of
-the macros near the clock root, and it has not been tried.
+Every unit whose layout finished passes, with the partner latency range of the
+SDC (150 to 280 ps) around the medians (162 to 257 ps at WC). The hold
+buffers that the old constraints needed at every captured input are gone
+from the page walker (1,515 buffers, 5,777 before) and from the reader
+(4,769, 12,203 before), where they had blocked global routing. What is
+left is mostly BC hold at the outputs of the units with short trees, as
+described under Constraints.
 
-The merge and write-back unit reached detailed routing but did not finish
-it. The figures below are from the flow's metrics after global routing,
-with the worst slack over both corners, and from the first pass of the
-detailed router.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - hold buffers in clock tree synthesis
-     - setup after global routing
-     - hold after global routing
-     - routing overflow
-     - violations after the first router pass
-   * - ``rpa_merge_wb``
-     - 6,837
-     - +9.9
-     - +20.1
-     - 0
-     - not finished
-
-In the merge and write-back unit the worst setup path runs from the
-``head_tag`` input to the ``partial_ready`` output. The hold buffers that
-this input needs for its registers lie on that path too, and the two port
-delays leave it 889 ps, so little margin is left for routing. Since that
-run ``partial_ready`` comes from a flip-flop in front of a two-entry skid
-buffer, and the add request, the row read and the head state ready no longer
-depend on an input port in the same cycle. The unit has not been laid
-out again.
-
-The score unit and the value accumulator have not been laid out. They are
-far past 40,000 cells, and a layout at reduced size needs their lane count
-as a parameter, which the RTL does not have yet.
+- KV read engine. The clock pin over the middle of the core, 36%
+  utilization and leaf clusters of 100 give 220 to 312 ps to the
+  flip-flops and at most 286 ps to the macros at WC after extraction, so
+  the macros now sit inside the range of the flip-flops instead of 100 ps
+  behind them. Global routing converged, and the detailed router went
+  from 6,963 violations after its first pass to none. Its peak memory was
+  16.6 GB, and a first detailed routing run beside another large layout
+  was stopped by the kernel for lack of memory. The final report's check of the power
+  grid found filler and end cells at x = 75.4 um, in a row sliver between
+  two macros, with no VSS connection, so its IR-drop analysis was skipped
+  for this unit (see the known issues).
+- Merge and write-back, softmax. Both were laid out again on their final
+  RTL (registered link readies). Their detailed routers were still in their
+  second and third passes when this table was written (merge and
+  write-back 8,076, then 1,391 violations; softmax 5,692 after the first
+  pass), slowed by a test run on the same machine. They have no row here.
+- Score unit and value accumulator. The score unit at 32 lanes (51,319
+  cells) was placed, clock-tree synthesized (226 ps median and 271 ps
+  maximum to flip-flops, 210 ps to macros, at WC with the estimated wires
+  of that step) and globally routed with 1,462 hold buffers. Its detailed
+  router was stopped by the kernel at 80% of the first pass with 14 GB in
+  use, while other layouts ran beside it. The value accumulator at 32
+  lanes (49,087 cells) was placed and then stopped to leave the memory to
+  the routers. Neither unit has been routed, and their detailed routing
+  needs the machine to itself.

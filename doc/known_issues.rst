@@ -11,18 +11,33 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - Layout not complete
-     - ``make pnr`` lays out the front end, the page walker and the
-       softmax with every net routed, no router violation and no negative
-       setup or hold slack at WC and BC. The KV read engine stops in global
-       routing (272 overflows next to its read data pins, where 12,203 hold
-       buffers crowd), because its clock reaches the macros up to 550 ps
-       after the port. The detailed router of the merge and write-back unit
-       ran out of memory on a shared machine in its first pass. These five
-       layouts were synthesized before the full-adder map and have not been
-       run again. The score unit and the value accumulator have not been
-       laid out, because a layout at reduced size needs their lane count as
-       a parameter, which the RTL does not have yet.
+   * - Layout of four units not finished
+     - ``make pnr`` passes for the front end, the page walker and the KV
+       read engine. The merge and write-back unit and the softmax, laid out
+       again after their link readies were registered, had not finished
+       detailed routing. The score unit and the value accumulator, laid
+       out at 32 lanes, have not been routed: the score unit's
+       detailed router was stopped by the kernel for lack of memory (14 GB
+       at 80% of its first pass) while other layouts ran, and the value
+       accumulator stopped after placement. Their routers need the machine
+       to themselves.
+   * - KV read engine layout has row slivers without VSS
+     - Between two macros of the reader at x = 75.4 um, a sliver of rows
+       holds only filler and end cells, and the flow's power grid check
+       finds no VSS connection to them. The final report of that unit was
+       therefore run with its IR-drop analysis skipped. No logic cell sits
+       in the sliver. A larger row halo at the macros
+       (``MACRO_ROWS_HALO_X``) should remove it and has not been tried.
+   * - Partner latency range wider than the unit medians
+     - The range of 150 to 280 ps was set before the layouts and brackets
+       medians of 162 to 257 ps at WC. A tighter pair would need fewer hold
+       buffers at the outputs of the small units and at the inputs of the
+       reader, and needs another round of layouts.
+   * - Merge and write-back over its area allocation
+     - 3,375 um2 in ``make synth`` against the 3,300 um2 of our own split,
+       because of the skid buffer of the partial link and the job field
+       copies that took the unit's paths from port to port away. The
+       design is 44,953 um2 against 50,000.
    * - Gate-level checks are zero-delay on one engine and one seed
      - ``make gate`` runs seven jobs of every kind on the synthesized
        netlist and a reset from an unknown state, both zero-delay without

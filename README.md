@@ -83,9 +83,12 @@ staging-ring proofs, `coverage` the coverage build and cover points, and
 hour) synthesizes and times the full design, `make synth-unit
 UNIT=rpa_score_unit` one unit alone (minutes), and `make synth-flat` the
 flattened design with a trace of the descriptor store outputs. `make pnr`
-lays out the front end, the page walker, the KV read engine, the softmax and
-the merge and write-back unit whole, each alone in its wrapper, and prints a
-row per unit; the score unit and the value accumulator are not laid out yet.
+lays out every unit alone in its wrapper and prints a row per unit: the
+front end, the page walker, the KV read engine, the softmax and the merge
+and write-back unit whole, the score unit and the value accumulator at 32
+of their 128 lanes. A reduced array keeps its control, queues and macros,
+but its layout does not show the broadcast wires across the full-width
+array nor the maximum tree over 128 lanes.
 `make gate` runs the job sequence of `top-gate` on the synthesized netlist
 under Verilator and a reset from an unknown state under Icarus Verilog 13
 (about half an hour).
@@ -105,16 +108,16 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
 | output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
 | output elements beyond 4 BF16 ulp | none | none | same |
-| standard-cell area, macros excluded | under 50,000 um2 | 44,506 um2 | `make synth` |
-| worst setup slack at the slow corner, before placement | at least 222 ps | +268 ps | `make synth` |
+| standard-cell area, macros excluded | under 50,000 um2 | 44,953 um2 | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | +245 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints (previous release) | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | front end, page walker, softmax pass; KV read engine and merge and write-back do not finish; score unit and value accumulator not run (see known issues) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | front end, page walker and KV read engine pass; merge and write-back and softmax were in detailed routing, score unit and value accumulator (32 lanes) not routed (see known issues) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 99.9% after 8 listed exclusions, 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 29 of 30 killed, 1 waived (M26) | `make mutants` |
-| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,674 cycles; Verilator build 1,315 s, 3.7 GB; run 21 s) | `make gate` |
-| control outputs and registers after a reset from an unknown state, netlist | pass | pass (Icarus build 231 s, 4.4 GB; run 43 s, 1.6 GB) | `make gate` |
+| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,696 cycles; Verilator build 1,444 s, 3.7 GB; run 14 s) | `make gate` |
+| control outputs and registers after a reset from an unknown state, netlist | pass | pass (Icarus build 233 s, 4.4 GB; run 45 s, 1.6 GB) | `make gate` |
 
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
