@@ -379,6 +379,11 @@ revisions of the RTL:
      - C with ``syn/adders.v`` as ``ADDER_MAP_FILE``
      - 44,506
      - +268 ps
+   * - E (current)
+     - D with the registered link readies and the constraints of this
+       document
+     - 44,953
+     - +245 ps
    * - C
      - ``make synth-flat``, every unit flattened
      - 67,379
@@ -651,6 +656,8 @@ store macros and fails if one ends outside the front end, and it prints the
 area and worst slack of the flat netlist. On revision C all of them (118
 endpoints) end at the front end's ``compute_job`` register, the worst with
 1,951 ps of slack.
+``make synth-flat`` has not been run on revision E, so the flat figures
+here and in the settings table are those of revision C.
 
 Layout
 ------
