@@ -43,7 +43,7 @@ foreach {corner delay} {WC max BC min} {
     set vertex [lindex [$pin vertices] 0]
     set path [sta::vertex_worst_arrival_path_rf $vertex rise $delay]
     if { $path == "NULL" } {
-      continue
+      error "no clock arrival at [get_full_name $pin]"
     }
     set arrival [sta::time_sta_ui [$path arrival]]
     if { [[[sta::sta_to_db_inst [$pin instance]] getMaster] isBlock] } {
