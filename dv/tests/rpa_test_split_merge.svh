@@ -96,6 +96,7 @@ class rpa_test_split_merge extends rpa_tb_test;
     env.port[1].interleave = 1'b1;
     builder.v_scale = 32'h3FC0_0000;
     plain_split("split_fp8", Fp8, 128, 4, 0, 300, '{75, 150, 230}, 0);
+    plain_split("split_fp8_g1", Fp8, 128, 1, 5, 120, '{64}, 1);
     builder.v_scale = 32'h3E80_0000;
     plain_split("split_bf16", Bf16, 64, 3, 17, 260, '{40, 41, 200}, 1);
     builder.v_scale = 32'h4110_0000;
