@@ -927,10 +927,12 @@ described under Constraints.
   two macros, with no VSS connection, so its IR-drop analysis was skipped
   for this unit (see the known issues).
 - Merge and write-back, softmax. Both were laid out again on their final
-  RTL (registered link readies). Their detailed routers were still in their
-  second and third passes when this table was written (merge and
-  write-back 8,076, then 1,391 violations; softmax 5,692 after the first
-  pass), slowed by a test run on the same machine. They have no row here.
+  RTL (registered link readies) and reached detailed routing, where the
+  merge and write-back unit went from 8,076 to 1,391 violations in two
+  passes and the softmax had 5,692 after its first. Both routers were then
+  stopped, unfinished, to leave the machine to the test run. They have no
+  row here. Their earlier layouts, on the RTL before the link readies were
+  registered and under the earlier constraints, are not comparable.
 - Score unit and value accumulator. The score unit at 32 lanes (51,319
   cells) was placed, clock-tree synthesized (226 ps median and 271 ps
   maximum to flip-flops, 210 ps to macros, at WC with the estimated wires

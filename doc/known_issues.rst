@@ -14,13 +14,14 @@ needs every feature and no known data corruption or hang.
    * - Layout of four units not finished
      - ``make pnr`` passes for the front end, the page walker and the KV
        read engine. The merge and write-back unit and the softmax, laid out
-       again after their link readies were registered, had not finished
-       detailed routing. The score unit and the value accumulator, laid
-       out at 32 lanes, have not been routed: the score unit's
-       detailed router was stopped by the kernel for lack of memory (14 GB
-       at 80% of its first pass) while other layouts ran, and the value
-       accumulator stopped after placement. Their routers need the machine
-       to themselves.
+       again after their link readies were registered, were stopped in
+       detailed routing (1,391 and 5,692 violations left after their second
+       and first passes) to leave the machine to the test run. The score
+       unit and the value accumulator, laid out at 32 lanes, have not been
+       routed: the score unit's detailed router was stopped by the kernel
+       for lack of memory (14 GB at 80% of its first pass) while other
+       layouts ran, and the value accumulator stopped after placement.
+       Their routers need the machine to themselves.
    * - KV read engine layout has row slivers without VSS
      - Between two macros of the reader at x = 75.4 um, a sliver of rows
        holds only filler and end cells, and the flow's power grid check
