@@ -88,8 +88,8 @@ needs every feature and no known data corruption or hang.
      - ``make coverage`` gives 99.4% of lines and 99.7% of branches. The
        new uncovered lines are two constant functions of the score unit
        that are evaluated only for parameters (``rows_after``,
-       ``log2e_over_sqrt``), and three lines of the merge that no test
-       reached after the merge's discard became registered: the
-       saturation of a running maximum and the ready for the beats after
-       the last record. They need an exclusion with its reason or a
-       directed case, and have neither yet.
+       ``log2e_over_sqrt``), and three lines of the merge that the tests
+       of this revision no longer reach (the saturation of a running
+       maximum and the ready for the beats after the last record). The
+       cause in the merge has not been traced. Each needs an exclusion
+       with its reason or a directed case.
