@@ -713,8 +713,9 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
   routing, and the estimated clock wires of those steps are slower than the
   extracted ones (see Clock tree).
 
-The resizer keeps its default cap of new buffers. No unit needs more under
-the port timing model of the Constraints section.
+The resizer keeps its default cap of new buffers. Every unit that reached
+detailed routing closed hold at clock tree synthesis and global routing
+within that cap, under the port timing model of the Constraints section.
 
 Paths from port to port
 ~~~~~~~~~~~~~~~~~~~~~~~
