@@ -384,6 +384,10 @@ revisions of the RTL:
        document
      - 44,953
      - +245 ps
+   * - E
+     - ``make synth-flat``, every unit flattened
+     - 62,830
+     - +227 ps
    * - C
      - ``make synth-flat``, every unit flattened
      - 67,379
@@ -656,8 +660,10 @@ store macros and fails if one ends outside the front end, and it prints the
 area and worst slack of the flat netlist. On revision C all of them (118
 endpoints) end at the front end's ``compute_job`` register, the worst with
 1,951 ps of slack.
-``make synth-flat`` has not been run on revision E, so the flat figures
-here and in the settings table are those of revision C.
+On revision E the trace gives the same result (118 endpoints, all at that
+register, the worst with 1,931 ps of slack), and the flat netlist is
+62,830 um2 with a worst slack of +227 ps, against 44,953 um2 and +245 ps
+with the units kept, so ``make synth`` stays hierarchical.
 
 Layout
 ------

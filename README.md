@@ -110,7 +110,7 @@ are needed; `.ci/run` installs the Python package.
 | output elements beyond 4 BF16 ulp | none | none | same |
 | standard-cell area, macros excluded | under 50,000 um2 | 44,953 um2 | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +245 ps | `make synth` |
-| paths from the descriptor store that leave the front end | none | none of 118 endpoints (previous release) | `make synth-flat` |
+| paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
 | layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | front end, page walker and KV read engine pass; merge and write-back and softmax stopped in detailed routing, score unit and value accumulator (32 lanes) not routed (see known issues) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
