@@ -1,4 +1,5 @@
 rpa_fp32_pkg.sv
+rpa_csa_pkg.sv
 rpa_csa_tree.sv
 rpa_fp32_round.sv
 rpa_fp32_mul.sv

@@ -9,34 +9,13 @@ module rpa_csa_tree #(
 );
 
   // TREE SHAPE
-  function automatic int unsigned rows_after(input int unsigned count, input int unsigned levels);
-    int unsigned remaining;
-    remaining = count;
-    for (int unsigned level = 0; level < levels; level++) begin
-      remaining = 2 * (remaining / 3) + (remaining % 3);
-    end
-    return remaining;
-  endfunction
-
-  function automatic int unsigned tree_depth(input int unsigned count);
-    int unsigned remaining;
-    int unsigned levels;
-    remaining = count;
-    levels = 0;
-    while (remaining > OutRows) begin
-      remaining = 2 * (remaining / 3) + (remaining % 3);
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned Levels = tree_depth(Rows);
-  localparam int unsigned FinalRows = rows_after(Rows, Levels);
+  localparam int unsigned Levels = rpa_csa_pkg::csa_levels(Rows, OutRows);
+  localparam int unsigned FinalRows = rpa_csa_pkg::csa_rows_after(Rows, Levels);
 
   // LEVELS
   // The carry row is shifted left within the width, which keeps the sum exact modulo 2^Width.
   for (genvar level = 0; level <= Levels; level++) begin : g_level
-    localparam int unsigned Count = rows_after(Rows, level);
+    localparam int unsigned Count = rpa_csa_pkg::csa_rows_after(Rows, level);
     logic [Width-1:0] row[Count];
 
     if (level == 0) begin : g_inputs
@@ -44,7 +23,7 @@ module rpa_csa_tree #(
         assign row[index] = rows[index];
       end
     end else begin : g_compress
-      localparam int unsigned PrevCount = rows_after(Rows, level - 1);
+      localparam int unsigned PrevCount = rpa_csa_pkg::csa_rows_after(Rows, level - 1);
       localparam int unsigned Triples = PrevCount / 3;
       for (genvar triple = 0; triple < Triples; triple++) begin : g_triple
         logic [Width-1:0] x;

@@ -36,22 +36,12 @@ module rpa_score_array
     output logic                  busy
 );
 
-  // TREE SHAPE
-  function automatic int unsigned rows_after(input int unsigned count, input int unsigned levels);
-    int unsigned remaining;
-    remaining = count;
-    for (int unsigned level = 0; level < levels; level++) begin
-      remaining = 2 * (remaining / 3) + (remaining % 3);
-    end
-    return remaining;
-  endfunction
-
   // ARRAY SIZES
   localparam int unsigned SumExpWidth = 9;
   localparam int unsigned SumWidth = 32;
   localparam int unsigned HalfLanes = Lanes / NumHalves;
   localparam int unsigned LaneTreeLevels = 4;
-  localparam int unsigned TreeRows = rows_after(HalfLanes, LaneTreeLevels);
+  localparam int unsigned TreeRows = rpa_csa_pkg::csa_rows_after(HalfLanes, LaneTreeLevels);
   localparam int unsigned CountWidth = $clog2(HalfLanes + 1);
   localparam int unsigned LaneExpWidth = 10;
   localparam int unsigned Frac = 8;

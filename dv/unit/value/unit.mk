@@ -13,6 +13,7 @@ VALUE_UNIT_SOURCES := \
   rtl/if/rpa_stage_if.sv \
   rtl/if/rpa_acc_if.sv \
   rtl/common/rpa_ram_1r1w.sv \
+  rtl/arith/rpa_csa_pkg.sv \
   rtl/arith/rpa_csa_tree.sv \
   -F rtl/value/value.f \
   rtl/checkers/rpa_handshake_chk.sv \
