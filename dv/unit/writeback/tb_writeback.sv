@@ -119,6 +119,7 @@ module tb_writeback;
     mark_e event_mark = MARK_END;
     mark_e partial_mark = MARK_END;
     int abort_after_beats = 0;
+    int extra_beats = 0;  // data beats after the last record, which the merge drops
 
     int unsigned acc_rows[AccRows][AccPerRow];
     int unsigned record_m[MaxPartials][NumHeads];
@@ -547,6 +548,14 @@ module tb_writeback;
 
     job = new_job(OP_MERGE, 1, 0, 64'h00_0004_0080);
     job.part_count = 1;
+    fill_heads(job, -1, -1, -1);
+    fill_records(job);
+    finish_job(job);
+
+    // Data beats beyond the record count are taken and dropped before the marker
+    job = new_job(OP_MERGE, 2, 1, 64'h00_0004_1000);
+    job.part_count = 3;
+    job.extra_beats = 3;
     fill_heads(job, -1, -1, -1);
     fill_records(job);
     finish_job(job);
@@ -1116,6 +1125,10 @@ module tb_writeback;
             end
             sent++;
           end
+        end
+        // All-ones lanes are NaN, so a beat that is not dropped spoils the merged output.
+        for (int extra = 0; extra < job.extra_beats && taken; extra++) begin
+          send_beat(job, MARK_DATA, '1, taken);
         end
       end
       if (taken) send_beat(job, job.partial_mark, '0, taken);
