@@ -84,12 +84,3 @@ needs every feature and no known data corruption or hang.
        128. Their broadcast wires across the full-width array and the
        maximum tree over 128 lanes are not in any layout, and the
        full-width units are timed only in ``make synth``, without wires.
-   * - Lines left uncovered by the lane-count and merge changes
-     - ``make coverage`` gives 99.4% of lines and 99.7% of branches. The
-       new uncovered lines are two constant functions of the score unit
-       that are evaluated only for parameters (``rows_after``,
-       ``log2e_over_sqrt``), and three lines of the merge that the tests
-       of this revision no longer reach (the saturation of a running
-       maximum and the ready for the beats after the last record). The
-       cause in the merge has not been traced. Each needs an exclusion
-       with its reason or a directed case.

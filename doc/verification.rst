@@ -98,7 +98,8 @@ Unit testbenches
      - accumulator rows against the model, merge adds, hazard stall
    * - ``unit-writeback``
      - merge and write-back
-     - written bytes of every output kind, AXI write rules
+     - written bytes of every output kind, AXI write rules, partial data
+       beats beyond the record count of a merge dropped
    * - ``unit-reader``
      - KV read engine
      - release order, staging contents, abort, outstanding depth

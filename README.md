@@ -114,7 +114,7 @@ are needed; `.ci/run` installs the Python package.
 | layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | front end, page walker and KV read engine pass; merge and write-back and softmax stopped in detailed routing, score unit and value accumulator (32 lanes) not routed (see known issues) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.4% and 99.7% after 8 listed exclusions, 94 of 94 cover points hit | `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 29 of 30 killed, 1 waived (M26) | `make mutants` |
 | FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,696 cycles; Verilator build 1,444 s, 3.7 GB; run 14 s) | `make gate` |
 | control outputs and registers after a reset from an unknown state, netlist | pass | pass (Icarus build 233 s, 4.4 GB; run 45 s, 1.6 GB) | `make gate` |
