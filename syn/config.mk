@@ -75,8 +75,16 @@ export MACRO_PLACE_HALO = 4 4
 # Hold is repaired 40 ps past zero in clock tree synthesis and global
 # routing, because nothing repairs it after detailed routing. The clock
 # wires are estimated about a fifth slower there than they extract, so a
-# path from a register to an output port loses up to about 30 ps of hold
-# slack after extraction.
+# path from a register to an output port loses 30 to 45 ps of hold slack
+# after extraction.
 export HOLD_SLACK_MARGIN = 40
+
+# The merge and write-back unit drives its add data to the value accumulator
+# from the skid buffer of the partial link through one mux. These outputs
+# lost 44 ps of BC hold slack after extraction at the 40 ps margin and ended
+# at -3.6 ps, so this unit is repaired to 70 ps.
+ifeq ($(RPA_UNIT),rpa_merge_wb)
+  export HOLD_SLACK_MARGIN = 70
+endif
 
 export NUM_CORES = 3
