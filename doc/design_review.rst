@@ -6,9 +6,10 @@ requirements and the plan. Each finding below was worked through as a
 concrete case, the plan was fixed, and the fix is part of the
 specification. A second review of the plan added the cases marked S. Later
 changes were reviewed the same way: R for the rebuilt arrays, C for the
-code, A for the area rework, and B for the registered link readies, the
-lane-count parameters and the port timing model of the layout. The last
-column names the test or run that covers each case.
+code, A for the area rework, B for the registered link readies, the
+lane-count parameters and the port timing model of the layout, and L for
+the layouts of the last four units and the coverage that followed. The
+last column names the test or run that covers each case.
 
 .. list-table::
    :header-rows: 1
@@ -389,3 +390,31 @@ text, and worked the cases below through them.
      - The simulation flags make ``USERERROR`` and ``USERFATAL`` errors.
        A 48-lane value accumulator now stops the build.
      - ``make lint`` and every simulation build
+   * - L1
+     - The merge and write-back unit drives ``acc_adata`` from the entries
+       of the partial link's skid buffer through one mux. At the 40 ps hold
+       margin of the flow, four of these outputs ended at -3.6 to -0.2 ps
+       of BC hold after extraction, against a partner clock at the late
+       end of its range.
+     - medium
+     - Hold repair to 70 ps for this unit (``syn/config.mk``); the port
+       timing model is unchanged.
+     - ``make pnr-rpa_merge_wb``
+   * - L2
+     - The value accumulator's path from a group reference register
+       through the shift select of a pair's lane products into the
+       carry-save sum ended 3.4 ps short at WC after extraction, with
+       setup repaired to zero in clock tree synthesis and global routing.
+     - medium
+     - Setup repair to 30 ps past zero for this unit (``syn/config.mk``);
+       the clock and the RTL are unchanged.
+     - ``make pnr-rpa_value_acc``
+   * - L3
+     - The merge's ready for data beats after the last record of the
+       partial stream was never driven by a test, so a merge that hangs
+       or takes such a beat as data would not have been caught.
+     - low
+     - A write-back unit case sends three all-ones (NaN) beats after the
+       records of a merge; the merged output must match the model and the
+       stream must reach its marker.
+     - ``unit-writeback``

@@ -676,7 +676,8 @@ row per unit with ``syn/pnr_summary.py``. ``make pnr-<unit>`` lays out a
 single unit, and ``make pnr-report`` prints the rows again from earlier
 runs. A layout runs on ``PNR_CORES`` threads (two by default), and a unit
 works in ``pnr_<unit>`` under the build folder. The units over 30,000 cells
-need up to about 15 GB each, so they should be run one at a time.
+need up to about 16.6 GB each in detailed routing, so they should be run
+one at a time.
 
 The score unit and the value accumulator are laid out at a reduced size.
 Each takes its lane count as a parameter (``Lanes``, 128 in the shipped
@@ -717,11 +718,22 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
 - ``HOLD_SLACK_MARGIN = 40``. Hold is repaired to +40 ps in clock tree
   synthesis and global routing, because nothing repairs it after detailed
   routing, and the estimated clock wires of those steps are slower than the
-  extracted ones (see Clock tree).
+  extracted ones (see Clock tree). A path from a register to an output port
+  loses 30 to 45 ps of hold slack at BC after extraction, because its
+  slack follows the absolute insertion delay of its launching register.
+- ``HOLD_SLACK_MARGIN = 70`` for the merge and write-back unit. Its add
+  data outputs to the value accumulator come from the skid buffer of the
+  partial link through one mux, and at the 40 ps margin they lost at least
+  43 ps and ended at -3.6 ps at BC after extraction.
+- ``SETUP_SLACK_MARGIN = 30`` for the value accumulator; the other units
+  repair setup to zero. Its worst path runs from a group reference
+  register through the shift select of every lane product of a pair and
+  the carry-save sum behind it, and at a zero margin it ended 3.4 ps short
+  at WC after extraction.
 
-The resizer keeps its default cap of new buffers. Every unit that reached
-detailed routing closed hold at clock tree synthesis and global routing
-within that cap, under the port timing model of the Constraints section.
+The resizer keeps its default cap of new buffers. Every unit closed hold at
+clock tree synthesis and global routing within that cap, under the port
+timing model of the Constraints section.
 
 Paths from port to port
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -842,13 +854,26 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>`` on the current RTL, settings and constraints. Slacks are in
-ps after extraction, areas in um2. The cell count is taken after layout and
+pnr-<unit>`` on the current settings and constraints. Slacks are in ps
+after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
 column gives the insertion delay at WC after extraction in ps: minimum,
 median and maximum over flip-flops, and the maximum over macros. The run
 time adds up the flow steps from synthesis to the corner report, on a
 machine shared with other layouts.
+
+Four rows continue runs that had stopped on the same RTL, settings and
+constraints: the score unit, the softmax and the merge and write-back unit
+in detailed routing, the value accumulator in placement. The second runs
+of the merge and write-back unit and of the value accumulator start at
+clock tree synthesis on the placement of their first runs. The run time
+counts the steps of the run that finished and leaves out the stopped
+attempts. The carry-save shape functions moved into a package
+(``rpa_csa_pkg``) after these runs. They only size the trees at
+elaboration, and ``yosys stat`` of the flattened top gives the same cells
+and wire bits before and after the move. A formal equivalence check of the
+32-lane score wrapper was started and stopped after 25 minutes without a
+result.
 
 .. list-table::
    :header-rows: 1
@@ -913,14 +938,74 @@ machine shared with other layouts.
      - 1.75 h
      - 16.6 GB
      - pass
+   * - ``rpa_score_unit`` (32 lanes)
+     - 57,721
+     - 19,433
+     - 42.0%
+     - +69.5
+     - +437.6
+     - +39.3
+     - +4.4
+     - 0
+     - 0
+     - 167/197/237/179
+     - 1,462
+     - 1.40 h
+     - 15.7 GB
+     - pass
+   * - ``rpa_softmax``
+     - 34,141
+     - 8,844
+     - 44.0%
+     - +144.2
+     - +970.1
+     - +54.0
+     - +3.0
+     - 0
+     - 0
+     - 180/202/230/204
+     - 4,076
+     - 0.93 h
+     - 8.8 GB
+     - pass
+   * - ``rpa_value_acc`` (32 lanes)
+     - 54,691
+     - 18,917
+     - 41.0%
+     - +36.7
+     - +430.3
+     - +47.3
+     - +10.3
+     - 0
+     - 0
+     - 172/198/228/172
+     - 1,411
+     - 1.67 h
+     - 15.5 GB
+     - pass
+   * - ``rpa_merge_wb``
+     - 39,790
+     - 10,778
+     - 45.0%
+     - +201.3
+     - +543.9
+     - +83.3
+     - +32.5
+     - 0
+     - 0
+     - 175/204/237/207
+     - 5,378
+     - 1.11 h
+     - 11.7 GB
+     - pass
 
-Every unit whose layout finished passes, with the partner latency range of the
-SDC (150 to 280 ps) around the medians (162 to 257 ps at WC). The hold
-buffers that the old constraints needed at every captured input are gone
-from the page walker (1,515 buffers, 5,777 before) and from the reader
-(4,769, 12,203 before), where they had blocked global routing. What is
-left is mostly BC hold at the outputs of the units with short trees, as
-described under Constraints.
+Every unit passes, with the partner latency range of the SDC (150 to 280
+ps) around the medians (162 to 257 ps at WC). The hold buffers that the
+old constraints needed at every captured input are gone from the page
+walker (1,515 buffers, 5,777 before) and from the reader (4,769, 12,203
+before), where they had blocked global routing. What is left is mostly BC
+hold at the outputs of the units with short trees, as described under
+Constraints.
 
 - KV read engine. The clock pin over the middle of the core, 36%
   utilization and leaf clusters of 100 give 220 to 312 ps to the
@@ -929,23 +1014,39 @@ described under Constraints.
   behind them. Global routing converged, and the detailed router went
   from 6,963 violations after its first pass to none. Its peak memory was
   16.6 GB, and a first detailed routing run beside another large layout
-  was stopped by the kernel for lack of memory. The final report's check of the power
-  grid found filler and end cells at x = 75.4 um, in a row sliver between
-  two macros, with no VSS connection, so its IR-drop analysis was skipped
-  for this unit (see the known issues).
-- Merge and write-back, softmax. Both were laid out again on their final
-  RTL (registered link readies) and reached detailed routing, where the
-  merge and write-back unit went from 8,076 to 1,391 violations in two
-  passes and the softmax had 5,692 after its first. Both routers were then
-  stopped, unfinished, to leave the machine to the test run. They have no
-  row here. Their earlier layouts, on the RTL before the link readies were
-  registered and under the earlier constraints, are not comparable.
-- Score unit and value accumulator. The score unit at 32 lanes (51,319
-  cells) was placed, clock-tree synthesized (226 ps median and 271 ps
-  maximum to flip-flops, 210 ps to macros, at WC with the estimated wires
-  of that step) and globally routed with 1,462 hold buffers. Its detailed
-  router was stopped by the kernel at 80% of the first pass with 14 GB in
-  use, while other layouts ran beside it. The value accumulator at 32
-  lanes (49,087 cells) was placed and then stopped to leave the memory to
-  the routers. Neither unit has been routed, and their detailed routing
-  needs the machine to itself.
+  was stopped by the kernel for lack of memory. The final report's check
+  of the power grid found filler and end cells at x = 75.4 um, in a row
+  sliver between two macros, with no VSS connection, so its IR-drop
+  analysis was skipped for this unit (see the known issues).
+- Score unit at 32 lanes. Its detailed router, alone on the machine with
+  eight threads, went from 10,330 violations after its first pass to none
+  and peaked at 15.7 GB. A first attempt beside other layouts had been
+  stopped by the kernel at 14 GB. WC setup is the tightest of the units
+  whose repair aims at zero.
+- Softmax. The detailed router went from 5,692 violations after its first
+  pass to none with four threads, beside the merge and write-back unit.
+  BC hold ends at +3.0 ps, the least of the units that pass.
+- Merge and write-back. The first run, at the 40 ps hold margin, routed
+  cleanly (8,076 violations after the first pass, none at the end) and
+  met setup at both corners and hold at WC, but ended at -3.6 ps of hold
+  at BC (four endpoints, -7.2 ps in total). All four are bits of
+  ``acc_adata``, launched by the entries of the partial link's skid
+  buffer and passed through one mux to the port, and they had lost at
+  least 43 ps against the 40 ps that global routing left them. The second
+  run repaired hold to 70 ps for this unit only and passes, with 5,378
+  hold buffers against 1,891 in the first run.
+- Value accumulator at 32 lanes. The first run, with setup repaired to
+  zero, routed cleanly and met hold at both corners, but ended 3.4 ps
+  short of setup at WC on one endpoint. The path runs from a group
+  reference register (``key_reference``) through the shift distance of
+  the lane products of a pair, a decoded select buffered out to 32, 20, 20
+  and 15 loads, and six full-adder cells of the carry-save sum into the
+  sum register of ``g_pair[0].u_align``; global routing had estimated it
+  at -1.2 ps. The second run repaired setup to 30 ps past zero for this
+  unit only, on the same placement, and passes at +36.7 ps.
+- Lane count of the two arrays. At 32 lanes the score unit and the value
+  accumulator took 1.40 and 1.67 hours and 15.7 and 15.5 GB. A 64-lane
+  wrapper would hold about twice the cells, and its router would need
+  more memory than the 23 GB of the machine, so 32 lanes is the largest
+  count laid out. This is an estimate from the 32-lane runs; no 64-lane
+  layout was started.

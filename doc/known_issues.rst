@@ -11,17 +11,6 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - Layout of four units not finished
-     - ``make pnr`` passes for the front end, the page walker and the KV
-       read engine. The merge and write-back unit and the softmax, laid out
-       again after their link readies were registered, were stopped in
-       detailed routing (1,391 and 5,692 violations left after their second
-       and first passes) to leave the machine to the test run. The score
-       unit and the value accumulator, laid out at 32 lanes, have not been
-       routed: the score unit's detailed router was stopped by the kernel
-       for lack of memory (14 GB at 80% of its first pass) while other
-       layouts ran, and the value accumulator stopped after placement.
-       Their routers need the machine to themselves.
    * - KV read engine layout has row slivers without VSS
      - Between two macros of the reader at x = 75.4 um, a sliver of rows
        holds only filler and end cells, and the flow's power grid check
@@ -31,9 +20,18 @@ needs every feature and no known data corruption or hang.
        (``MACRO_ROWS_HALO_X``) should remove it and has not been tried.
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
-       medians of 162 to 257 ps at WC. A tighter pair would need fewer hold
+       medians of 162 to 257 ps at WC over the seven units. A tighter pair would need fewer hold
        buffers at the outputs of the small units and at the inputs of the
        reader, and needs another round of layouts.
+   * - Hold slack after extraction is thin at BC
+     - Global routing estimates the clock wires slower than they extract,
+       so a path from a register to an output port loses 30 to 45 ps of
+       hold slack at BC after extraction, and nothing repairs hold after
+       detailed routing. Six units end between +3.0 and +16.0 ps of BC
+       hold at a 40 ps repair margin, and the merge and write-back unit
+       needed a 70 ps margin after its first layout ended at -3.6 ps. A
+       hold repair on the extracted parasitics after routing, which the
+       flow does not run, would remove the dependence on the margin.
    * - Merge and write-back over its area allocation
      - 3,375 um2 in ``make synth`` against the 3,300 um2 of our own split,
        because of the skid buffer of the partial link and the job field

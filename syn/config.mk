@@ -81,8 +81,8 @@ export HOLD_SLACK_MARGIN = 40
 
 # The merge and write-back unit drives its add data to the value accumulator
 # from the skid buffer of the partial link through one mux. These outputs
-# lost 44 ps of BC hold slack after extraction at the 40 ps margin and ended
-# at -3.6 ps, so this unit is repaired to 70 ps.
+# lost at least 43 ps of BC hold slack after extraction at the 40 ps margin
+# and ended at -3.6 ps, so this unit is repaired to 70 ps.
 ifeq ($(RPA_UNIT),rpa_merge_wb)
   export HOLD_SLACK_MARGIN = 70
 endif

@@ -111,7 +111,7 @@ are needed; `.ci/run` installs the Python package.
 | standard-cell area, macros excluded | under 50,000 um2 | 44,953 um2 | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +245 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | front end, page walker and KV read engine pass; merge and write-back and softmax stopped in detailed routing, score unit and value accumulator (32 lanes) not routed (see known issues) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | all seven units pass, the score unit and the value accumulator at 32 of 128 lanes (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
@@ -122,9 +122,30 @@ are needed; `.ci/run` installs the Python package.
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
 `CNT_SCORE` must equal the row products derived from the job geometry. The
-area per unit, the settings measured and the worst paths are in
-`doc/implementation.rst`.
+area per unit, the settings measured and the worst paths are in the
+implementation notes (Raipur-ATTN implementation, sections Results,
+Area by structure, Worst paths and Layout).
+
+### Layout per unit
+
+`make pnr` lays out each unit alone in its wrapper at 450 MHz (2,222 ps)
+and `make pnr-report` prints these rows. Slacks are in ps after extraction;
+the clock column is the WC median insertion delay to the unit's
+flip-flops, which the partner latency range of the constraints (150 to
+280 ps) must bracket. A unit passes when every net is routed, the detailed
+router leaves no violation and no setup or hold slack is negative at WC or
+BC.
+
+| unit | cells | setup WC / BC | hold WC / BC | clock median | hold buffers | result | make target |
+|---|---|---|---|---|---|---|---|
+| command front end | 12,398 | +338.8 / +587.1 | +61.4 / +16.0 | 162 | 1,969 | pass | `make pnr-rpa_cmd_frontend` |
+| page walker | 16,106 | +490.6 / +970.1 | +47.5 / +6.7 | 164 | 1,515 | pass | `make pnr-rpa_page_walker` |
+| KV read engine | 49,425 | +391.4 / +620.8 | +50.3 / +5.9 | 257 | 4,769 | pass | `make pnr-rpa_kv_reader` |
+| score unit, 32 lanes | 57,721 | +69.5 / +437.6 | +39.3 / +4.4 | 197 | 1,462 | pass | `make pnr-rpa_score_unit` |
+| softmax | 34,141 | +144.2 / +970.1 | +54.0 / +3.0 | 202 | 4,076 | pass | `make pnr-rpa_softmax` |
+| value accumulator, 32 lanes | 54,691 | +36.7 / +430.3 | +47.3 / +10.3 | 198 | 1,411 | pass | `make pnr-rpa_value_acc` |
+| merge and write-back | 39,790 | +201.3 / +543.9 | +83.3 / +32.5 | 204 | 5,378 | pass | `make pnr-rpa_merge_wb` |
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+See Raipur-ATTN known issues in `doc/`.
