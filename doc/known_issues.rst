@@ -31,7 +31,10 @@ needs every feature and no known data corruption or hang.
        hold at a 40 ps repair margin, and the merge and write-back unit
        needed a 70 ps margin after its first layout ended at -3.6 ps. A
        hold repair on the extracted parasitics after routing, which the
-       flow does not run, would remove the dependence on the margin.
+       flow does not run, would remove the dependence on the margin. One
+       larger hold margin for every unit would also replace the merge and
+       write-back unit's own setting (and a setup margin the value
+       accumulator's), but needs every layout run again.
    * - Merge and write-back over its area allocation
      - 3,375 um2 in ``make synth`` against the 3,300 um2 of our own split,
        because of the skid buffer of the partial link and the job field
