@@ -88,8 +88,8 @@ ifeq ($(RPA_UNIT),rpa_merge_wb)
 endif
 
 # Setup is repaired to zero, except in the value accumulator. Its worst path
-# runs from a group reference register through the shift select of every
-# lane product and the carry-save sum, and ended 3.4 ps short at WC after
+# runs from a group reference register through the shift select of a pair's
+# lane products and the carry-save sum, and ended 3.4 ps short at WC after
 # extraction when repaired to zero, so its repair aims 30 ps past zero.
 ifeq ($(RPA_UNIT),rpa_value_acc)
   export SETUP_SLACK_MARGIN = 30
