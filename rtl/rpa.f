@@ -10,6 +10,7 @@ if/rpa_ptile_if.sv
 if/rpa_head_if.sv
 if/rpa_acc_if.sv
 common/rpa_fifo.sv
+common/rpa_skid.sv
 common/rpa_ram_1r1w.sv
 -F arith/arith.f
 -F frontend/frontend.f

@@ -1,5 +1,6 @@
 checkers/rpa_handshake_chk.sv
 checkers/rpa_fifo_chk.sv
+checkers/rpa_skid_chk.sv
 checkers/rpa_ram_1r1w_chk.sv
 checkers/rpa_score_link_chk.sv
 -F frontend/frontend_chk.f

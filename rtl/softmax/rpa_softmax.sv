@@ -13,8 +13,6 @@ module rpa_softmax
 
   localparam int unsigned Tiles = 2;
   localparam row_t LastToken = row_t'(PageTokens - 1);
-  localparam int unsigned SkidDepth = 2;
-  localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
 
   typedef enum logic {
     STATE_RUN,
@@ -58,24 +56,15 @@ module rpa_softmax
   end
 
   // SCORE SKID
-  // The link's ready is a flop, so no input port reaches it. It is set when
-  // the two-entry buffer will have room in the next cycle, which keeps one
-  // transfer a cycle flowing. The link also closes from the cycle after the
-  // job's marker until active falls, because the source may offer the next
-  // job's transfers while the old job is still active.
+  // The link closes from the cycle after the job's marker until active falls,
+  // because the source may offer the next job's transfers while the old job
+  // is still active.
   rpa_score_if score_beat ();
   score_beat_t skid_in;
   score_beat_t skid_out;
-  logic skid_push;
-  logic skid_pop;
-  logic [SkidCountWidth-1:0] skid_count;
-  logic [SkidCountWidth-1:0] skid_next;
   logic link_marker;
   logic link_closed;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic skid_room;  // mirrored by the registered ready
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic link_close;
 
   assign skid_in = '{
           mark: scores.mark,
@@ -89,10 +78,8 @@ module rpa_softmax
           score0: scores.score0,
           score1: scores.score1
       };
-  assign skid_push = scores.valid && scores.ready;
-  assign skid_pop = score_beat.valid && score_beat.ready;
-  assign skid_next = skid_count + SkidCountWidth'(skid_push) - SkidCountWidth'(skid_pop);
-  assign link_marker = skid_push && scores.mark != MARK_DATA;
+  assign link_marker = scores.valid && scores.ready && scores.mark != MARK_DATA;
+  assign link_close = !compute_job.active || link_closed || link_marker;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !compute_job.active) begin
@@ -102,28 +89,19 @@ module rpa_softmax
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scores.ready <= 1'b0;
-    end else begin
-      scores.ready <= (skid_next != SkidCountWidth'(SkidDepth)) && compute_job.active
-          && !link_closed && !link_marker;
-    end
-  end
-
-  rpa_fifo #(
-      .Depth(SkidDepth),
+  rpa_skid #(
+      .Depth(2),
       .Width($bits(score_beat_t))
   ) u_score_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (skid_push),
-      .in_ready (skid_room),
+      .close    (link_close),
+      .in_valid (scores.valid),
+      .in_ready (scores.ready),
       .in_data  (skid_in),
       .out_valid(score_beat.valid),
       .out_ready(score_beat.ready),
-      .out_data (skid_out),
-      .count    (skid_count)
+      .out_data (skid_out)
   );
 
   assign score_beat.mark = skid_out.mark;

@@ -17,7 +17,7 @@ module rpa_softmax_chk
     input logic  link_valid,
     input logic  link_ready,
     input mark_e link_mark,
-    input logic  skid_room,
+    input logic  link_close,
 
     // SCORES TAKEN
     input logic  score_valid,
@@ -108,30 +108,23 @@ module rpa_softmax_chk
   );
 
   // SCORE SKID
-  // Outside reset the registered ready must equal the room in the skid buffer
-  // from the cycle after active rises until the job's marker is taken. Ready
-  // without room drops a transfer, and room without ready costs a cycle of
-  // the link.
-  logic job_active_q;
+  // The skid buffer's own checker ties the registered ready to the room and
+  // to close. Here close must be asserted whenever no job is active and from
+  // the job's marker until active falls.
   logic link_marker_seen;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_active_q     <= 1'b0;
+    if (!rst_n || !job_active) begin
       link_marker_seen <= 1'b0;
-    end else begin
-      job_active_q <= job_active;
-      if (!job_active) begin
-        link_marker_seen <= 1'b0;
-      end else if (link_valid && link_ready && link_mark != MARK_DATA) begin
-        link_marker_seen <= 1'b1;
-      end
+    end else if (link_valid && link_ready && link_mark != MARK_DATA) begin
+      link_marker_seen <= 1'b1;
     end
   end
 
-  score_ready_is_room :
+  score_link_close :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_ready == (skid_room && job_active_q && !link_marker_seen));
+      link_close == (!job_active || link_marker_seen
+          || (link_valid && link_ready && link_mark != MARK_DATA)));
 
   tile_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tile_we));
@@ -286,7 +279,7 @@ bind rpa_softmax rpa_softmax_chk u_softmax_chk (
     .link_valid     (scores.valid),
     .link_ready     (scores.ready),
     .link_mark      (scores.mark),
-    .skid_room      (skid_room),
+    .link_close     (link_close),
     .score_valid    (score_beat.valid),
     .score_ready    (score_beat.ready),
     .score_mark     (score_beat.mark),

@@ -41,8 +41,6 @@ module rpa_merge_wb
   localparam int unsigned HeaderBeats = 8;
   localparam int unsigned MagnitudeWidth = RunMaxWidth;
   localparam int unsigned LeadWidth = $clog2(RunMaxWidth);
-  localparam int unsigned SkidDepth = 2;
-  localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
   localparam int Bias = 127;
 
   typedef enum logic [2:0] {
@@ -80,14 +78,6 @@ module rpa_merge_wb
   rpa_beat_if partial_beat ();
   partial_beat_t skid_in;
   partial_beat_t skid_out;
-  logic skid_push;
-  logic skid_pop;
-  logic [SkidCountWidth-1:0] skid_count;
-  logic [SkidCountWidth-1:0] skid_next;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic skid_room;  // mirrored by the registered ready
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // JOB
   logic job_start;
@@ -284,35 +274,21 @@ module rpa_merge_wb
   end
 
   // PARTIAL SKID
-  // The partial link's ready is a flop, so no input port reaches it through the
-  // merge. It is set when the two-entry buffer will have room in the next
-  // cycle, which keeps one beat a cycle flowing while the merge takes them.
-  assign skid_in   = '{mark: partial_in.mark, tag: partial_in.tag, data: partial_in.data};
-  assign skid_push = partial_in.valid && partial_in.ready;
-  assign skid_pop  = partial_beat.valid && partial_beat.ready;
-  assign skid_next = skid_count + SkidCountWidth'(skid_push) - SkidCountWidth'(skid_pop);
+  assign skid_in = '{mark: partial_in.mark, tag: partial_in.tag, data: partial_in.data};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      partial_in.ready <= 1'b0;
-    end else begin
-      partial_in.ready <= (skid_next != SkidCountWidth'(SkidDepth));
-    end
-  end
-
-  rpa_fifo #(
-      .Depth(SkidDepth),
+  rpa_skid #(
+      .Depth(2),
       .Width($bits(partial_beat_t))
   ) u_partial_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (skid_push),
-      .in_ready (skid_room),
+      .close    (1'b0),
+      .in_valid (partial_in.valid),
+      .in_ready (partial_in.ready),
       .in_data  (skid_in),
       .out_valid(partial_beat.valid),
       .out_ready(partial_beat.ready),
-      .out_data (skid_out),
-      .count    (skid_count)
+      .out_data (skid_out)
   );
 
   assign partial_beat.mark = skid_out.mark;

@@ -67,8 +67,7 @@ module rpa_merge_wb_chk
     input head_t sum_head,
     input logic job_start,
     input logic op_valid,
-    input logic op_ready,
-    input logic skid_room
+    input logic op_ready
 );
 
   localparam int unsigned TrackDepth = 8;
@@ -164,13 +163,6 @@ module rpa_merge_wb_chk
       .ready  (add_ready),
       .payload(add_payload)
   );
-
-  // PARTIAL SKID
-  // From the second cycle out of reset the registered ready must equal the room
-  // in the skid buffer. Ready without room drops a beat, and room without ready
-  // costs a cycle of the link.
-  partial_ready_is_room :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> partial_ready == skid_room);
 
   // RESET VALUES
   quiet_in_reset :
@@ -401,6 +393,5 @@ bind rpa_merge_wb rpa_merge_wb_chk u_merge_wb_chk (
     .sum_head(u_merge.next_head),
     .job_start(job_start),
     .op_valid(op_valid),
-    .op_ready(op_ready),
-    .skid_room(skid_room)
+    .op_ready(op_ready)
 );

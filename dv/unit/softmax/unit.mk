@@ -4,8 +4,9 @@ SOFTMAX_UNIT_CPP := $(CURDIR)/dv/model/rpa_model.cpp $(CURDIR)/dv/model/rpa_mode
 SOFTMAX_UNIT_SEEDS := 1 5 9 13
 SOFTMAX_UNIT_SOURCES := -CFLAGS -I$(CURDIR)/dv/model rtl/pkg/rpa_pkg.sv rtl/if/rpa_cjob_if.sv \
   rtl/if/rpa_score_if.sv rtl/if/rpa_ptile_if.sv rtl/if/rpa_head_if.sv rtl/common/rpa_fifo.sv \
-  rtl/common/rpa_ram_1r1w.sv rtl/checkers/rpa_handshake_chk.sv rtl/checkers/rpa_fifo_chk.sv \
-  rtl/checkers/rpa_ram_1r1w_chk.sv rtl/checkers/rpa_score_link_chk.sv \
+  rtl/common/rpa_skid.sv rtl/common/rpa_ram_1r1w.sv rtl/checkers/rpa_handshake_chk.sv \
+  rtl/checkers/rpa_fifo_chk.sv rtl/checkers/rpa_skid_chk.sv rtl/checkers/rpa_ram_1r1w_chk.sv \
+  rtl/checkers/rpa_score_link_chk.sv \
   -F rtl/arith/arith.f -F rtl/softmax/softmax.f -F rtl/softmax/softmax_chk.f \
   dv/unit/softmax/tb_softmax.sv $(SOFTMAX_UNIT_CPP)
 
