@@ -741,11 +741,11 @@ Paths from port to port
 A path from an input port to an output port of a unit takes both port
 budgets, 739 ps of logic at WC under the constraints above, and grows with
 the wiring of both partners. The readies of the softmax score link and of
-the merge and write-back partial link come from flip-flops in front of
-two-entry skid buffers, and the merge's add request, row read and head
-state ready come from registered state. A cone search on each wrapper
-(Yosys, ``proc`` and ``flatten``, stopping at flip-flops and memories)
-finds the paths that remain:
+the merge and write-back partial link are the registered readies of their
+two-entry skid buffers (``rpa_skid``), and the merge's add request, row
+read and head state ready come from registered state. A cone search on each
+wrapper (Yosys, ``proc`` and ``flatten``, stopping at flip-flops and
+memories) finds the paths that remain:
 
 .. list-table::
    :header-rows: 1

@@ -249,22 +249,23 @@ appears, which costs one cycle a page (129 cycles a page at FP8, d = 128,
 G = 8). The unit retires the K page item with the read of the last row of
 the last pass.
 
-The softmax works by head pair. Scores enter through a two-entry skid
-buffer whose ready is a flip-flop, set when the buffer will have room in the
-next cycle and the job's marker has not yet been taken, so no input port
-reaches ``score_ready``. Its score page buffer is one 128 x 64
-macro, double-buffered by page, whose word holds heads 2p and 2p + 1 of one
-token. A pair transfer at FP8 with d = 64 writes the whole word and a single
-score writes its half under the write mask, so the macro takes one write a
-cycle at every rate. The intake keeps the largest finite score of the two
-heads and hands the pair to a reader through one register. The reader
-updates m, the empty bit and the poison bit at the start of the pair, then
-reads the 16 tokens in 16 cycles and feeds both exponential pipelines.
-Tokens outside ``row_first`` to ``row_last`` and scores of minus infinity,
-NaN or plus infinity give a zero probability with the attended bit clear.
-Every P tile entry of the page's heads is written, two a cycle (heads 2p and
-2p + 1 of one token). The page sum is formed exactly but serially: the
-exponent of the page's largest probability is known at the start of the
+The softmax works by head pair. Scores enter through a two-entry skid buffer
+(``rpa_skid``) whose ready is a flip-flop, so no input port reaches
+``score_ready``. The ready is set when the buffer will have room in the next
+cycle, and the buffer's close input holds it low while no job is active and
+from the job's marker until active falls. Its score page buffer is one
+128 x 64 macro, double-buffered by page, whose word holds heads 2p and
+2p + 1 of one token. A pair transfer at FP8 with d = 64 writes the whole
+word and a single score writes its half under the write mask, so the macro
+takes one write a cycle at every rate. The intake keeps the largest finite
+score of the two heads and hands the pair to a reader through one register.
+The reader updates m, the empty bit and the poison bit at the start of the
+pair, then reads the 16 tokens in 16 cycles and feeds both exponential
+pipelines. Tokens outside ``row_first`` to ``row_last`` and scores of minus
+infinity, NaN or plus infinity give a zero probability with the attended bit
+clear. Every P tile entry of the page's heads is written, two a cycle (heads
+2p and 2p + 1 of one token). The page sum is formed exactly but serially:
+the exponent of the page's largest probability is known at the start of the
 pair, and each probability is aligned to it and added as it leaves its
 pipeline, then rounded once. The tile is handed over 31 cycles after the
 page's last score is taken from the link.
@@ -293,20 +294,19 @@ tile after its last use. At the job's markers it waits until every update
 has been written and raises the end event.
 
 Write-back waits for the head state, the accumulator end event and the
-partial stream marker of the job. The head state stays on its link until
-the job reports. The partial stream enters through a two-entry skid buffer
-whose ready is a flip-flop, set when the buffer will have room in the next
-cycle, so the stream keeps one beat a cycle and no input port reaches
-``partial_ready``. For a merge it first folds the record headers one head a
-cycle, then sends each contributing body row straight to the accumulator
-add path, one head of one record fetched ahead of its body rows. It then
-reads the accumulator rows in output order and runs four lanes, each an
-exact 24 x 24 product from radix-4 partial products of a shared operand,
+partial stream marker of the job. The head state stays on its link until the
+job reports. The partial stream enters through the same skid buffer with
+close tied low, so the stream keeps one beat a cycle and no input port
+reaches ``partial_ready``. For a merge it first folds the record headers one
+head a cycle, then sends each contributing body row straight to the
+accumulator add path, one head of one record fetched ahead of its body rows.
+It then reads the accumulator rows in output order and runs four lanes, each
+an exact 24 x 24 product from radix-4 partial products of a shared operand,
 one carry-propagate add and one rounding to FP32 or BF16. Output beats are
 assembled in a ring of 16 beats in a macro beat store through the write
-mask, and the W channel reads each beat again while ``wready`` is low, so
-no flip-flop beat buffer remains. The reciprocal of l is a restoring
-division, two quotient bits a cycle, that starts as soon as l is known, so
-the tail after the last accumulator update is about 270 cycles at G = 8,
-d = 128. After the last write response, or at once after an ABORT, it
-pulses ``done`` with the error code and the NaN flag.
+mask, and the W channel reads each beat again while ``wready`` is low, so no
+flip-flop beat buffer remains. The reciprocal of l is a restoring division,
+two quotient bits a cycle, that starts as soon as l is known, so the tail
+after the last accumulator update is about 270 cycles at G = 8, d = 128.
+After the last write response, or at once after an ABORT, it pulses ``done``
+with the error code and the NaN flag.
