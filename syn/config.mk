@@ -67,6 +67,10 @@ endif
 export CTS_CLUSTER_SIZE     = 100
 export CTS_CLUSTER_DIAMETER = 120
 
+# Row segments narrower than one M5 stripe pitch are dropped at the macros,
+# because such a sliver can miss a supply stripe.
+export TAPCELL_TCL = $(RPA_ROOT)/syn/tapcell.tcl
+
 # Wider than the 2 um power-grid halo, because the register-file pins sit
 # in one dense M4 column on each long edge and need free tracks to escape.
 export MACRO_PLACE_HALO = 4 4
