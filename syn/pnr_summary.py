@@ -63,6 +63,31 @@ def read_utilization(path):
     return float(found[-1][1])
 
 
+# ANALYSES OF THE FINAL REPORT
+# The flow's final report prints a line when it skips extraction or an IR-drop
+# analysis and goes on, so the log is read for the result block of every net.
+SUPPLY_NETS = ("VDD", "VSS")
+
+
+def check_final_analyses(path):
+    text = read_text(path)
+    skipped = re.findall(r"^.*(?:is skipped|Falling back|not enabled).*$", text, re.MULTILINE)
+    if skipped:
+        raise ReportError(f"{path}: {skipped[0].strip()}")
+    power_messages = re.findall(r"^\[(?:WARNING|ERROR) PSM-\d+\].*$", text, re.MULTILINE)
+    if power_messages:
+        raise ReportError(f"{path}: {power_messages[0].strip()}")
+    drops = {}
+    for net, block in re.findall(r"^Net\s+:\s+(\S+)\s*\n((?:(?!Net\s+:).*\n){1,8})", text, re.MULTILINE):
+        match = re.search(r"^Worstcase IR drop:\s+([0-9.eE+-]+) V$", block, re.MULTILINE)
+        if match:
+            drops[net] = float(match.group(1))
+    missing = [net for net in SUPPLY_NETS if net not in drops]
+    if missing:
+        raise ReportError(f"{path}: no IR-drop result for {', '.join(missing)}")
+    return drops
+
+
 # SLACK PER CORNER
 def read_corners(path):
     lines = read_text(path).splitlines()
@@ -134,6 +159,7 @@ def summarize(unit, work):
     row["cells"] = int(read_metric(finish, "finish__design__instance__count__stdcell"))
     row["core"] = float(read_metric(finish, "finish__design__core__area"))
     row["util"] = read_utilization(log_dir / "6_report.log")
+    row["ir_drop"] = check_final_analyses(log_dir / "6_report.log")
     row["drc"] = count_violations(report_dir / "5_route_drc.rpt")
     drc_metric = int(read_metric(log_dir / "5_2_route.json", "detailedroute__route__drc_errors"))
     if drc_metric != row["drc"]:
@@ -178,7 +204,7 @@ def main(arguments):
     header = (
         f"{'unit':<18} {'cells':>7} {'core_um2':>9} {'util_%':>6} "
         f"{'setup_WC':>9} {'setup_BC':>9} {'hold_WC':>8} {'hold_BC':>8} "
-        f"{'drc':>5} {'unrouted':>8} {'clock_WC_ps':>23} {'hold_buf':>8} "
+        f"{'drc':>5} {'unrouted':>8} {'clock_WC_ps':>23} {'hold_buf':>8} {'ir_mV':>6} "
         f"{'hours':>6} {'peak_GB':>7}  result"
     )
     rows = []
@@ -198,6 +224,7 @@ def main(arguments):
             f"{row['hold_wc']:>8.1f} {row['hold_bc']:>8.1f} "
             f"{row['drc']:>5} {row['unrouted']:>8} "
             f"{'/'.join(f'{value:.0f}' for value in row['insertion']):>23} {row['hold_buffers']:>8} "
+            f"{max(row['ir_drop'].values()) * 1000:>6.2f} "
             f"{row['seconds'] / 3600:>6.2f} {row['peak_kb'] / 1048576:>7.2f}  "
             f"{'pass' if row['pass'] else 'FAIL'}"
         )
