@@ -54,7 +54,7 @@ pnr_work = $(abspath $(or $(BUILD),build)/pnr_$(1))
 
 ORFS_PNR = RPA_UNIT=$(1) $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(abspath syn/unit.mk) \
-  WORK_HOME=$(call pnr_work,$(1)) \
+  WORK_HOME=$(or $(2),$(call pnr_work,$(1))) \
   FLOW_VARIANT=base \
   NUM_CORES=$(PNR_CORES)
 
@@ -66,6 +66,17 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-report:
 	$(PNR_SUMMARY)
+
+# FULL-WIDTH ARRAYS
+# make pnr-full-rpa_score_unit takes an array at its shipped 128 lanes through
+# global routing and times it there with global-route parasitics.
+FULL_LANES ?= 128
+
+pnr-full-%: flow-home
+	@test -f syn/units/$*_syn.sv || { echo "no wrapper syn/units/$*_syn.sv"; exit 1; }
+	$(call ORFS_PNR,$*,$(call pnr_work,full_$*)) VERILOG_TOP_PARAMS="Lanes $(FULL_LANES)" grt
+	$(call ORFS_PNR,$*,$(call pnr_work,full_$*)) VERILOG_TOP_PARAMS="Lanes $(FULL_LANES)" \
+	  run RUN_SCRIPT=$(abspath syn/grt_corners.tcl) RUN_LOG_NAME_STEM=5_1_grt_corners
 
 # make pnr-rpa_softmax
 pnr-%: flow-home
