@@ -91,6 +91,14 @@ ifeq ($(RPA_UNIT),rpa_merge_wb)
   export HOLD_SLACK_MARGIN = 70
 endif
 
+# The front end's hold repair needs more new buffers than the resizer's
+# default cap allows (syn/hold_buffers.tcl).
+ifeq ($(RPA_UNIT),rpa_cmd_frontend)
+  export RPA_MAX_BUFFER_PERCENT = 40
+  export PRE_CTS_TCL            = $(RPA_ROOT)/syn/hold_buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
+endif
+
 # Setup is repaired to zero, except in the value accumulator. Its worst path
 # runs from a group reference register through the shift select of a pair's
 # lane products and the carry-save sum, and ended 3.4 ps short at WC after
