@@ -67,6 +67,10 @@ endif
 export CTS_CLUSTER_SIZE     = 100
 export CTS_CLUSTER_DIAMETER = 120
 
+# Row segments narrower than one M5 stripe pitch are dropped at the macros,
+# because such a sliver can miss a supply stripe.
+export TAPCELL_TCL = $(RPA_ROOT)/syn/tapcell.tcl
+
 # Wider than the 2 um power-grid halo, because the register-file pins sit
 # in one dense M4 column on each long edge and need free tracks to escape.
 export MACRO_PLACE_HALO = 4 4
@@ -85,6 +89,14 @@ export HOLD_SLACK_MARGIN = 40
 # and ended at -3.6 ps, so this unit is repaired to 70 ps.
 ifeq ($(RPA_UNIT),rpa_merge_wb)
   export HOLD_SLACK_MARGIN = 70
+endif
+
+# The front end's hold repair needs more new buffers than the resizer's
+# default cap allows (syn/hold_buffers.tcl).
+ifeq ($(RPA_UNIT),rpa_cmd_frontend)
+  export RPA_MAX_BUFFER_PERCENT = 40
+  export PRE_CTS_TCL            = $(RPA_ROOT)/syn/hold_buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
 endif
 
 # Setup is repaired to zero, except in the value accumulator. Its worst path
