@@ -105,6 +105,10 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_underflow.svh"
   `include "rpa_test_queue_order.svh"
   `include "rpa_test_gate.svh"
+  `include "rpa_test_modes.svh"
+  `include "rpa_test_error_points.svh"
+  `include "rpa_test_bus_edges.svh"
+  `include "rpa_test_numerics_extremes.svh"
 
   function automatic rpa_tb_test create_test(string name, rpa_tb_env env);
     rpa_test_smoke smoke;
@@ -120,6 +124,10 @@ package rpa_tb_tests_pkg;
     rpa_test_underflow underflow;
     rpa_test_queue_order queue_order;
     rpa_test_gate gate;
+    rpa_test_modes modes;
+    rpa_test_error_points error_points;
+    rpa_test_bus_edges bus_edges;
+    rpa_test_numerics_extremes numerics_extremes;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -172,6 +180,22 @@ package rpa_tb_tests_pkg;
       "gate": begin
         gate = new(env);
         return gate;
+      end
+      "modes": begin
+        modes = new(env);
+        return modes;
+      end
+      "error_points": begin
+        error_points = new(env);
+        return error_points;
+      end
+      "bus_edges": begin
+        bus_edges = new(env);
+        return bus_edges;
+      end
+      "numerics_extremes": begin
+        numerics_extremes = new(env);
+        return numerics_extremes;
       end
       default: return null;
     endcase

@@ -1,0 +1,9 @@
+class rpa_test_error_points extends rpa_tb_test;
+  function new(rpa_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    tb_error("rpa_test_error_points: no test body yet");
+  endtask
+endclass
