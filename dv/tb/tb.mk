@@ -9,11 +9,12 @@ TB_BUILD := $(BUILD)/tb
 TB_BIN   := $(TB_BUILD)/obj/Vrpa_tb_top
 TB_RTL_F ?= $(SIM_F)
 TB_LIST  := dv/tests/top_tests.list
+TB_KNOWN := dv/tests/known_failures.list
 
 TB_SV := dv/tb/rpa_tb_ctrl_if.sv dv/tb/rpa_tb_port_cfg_if.sv dv/tb/rpa_tb_pkg.sv \
   dv/tests/rpa_tb_tests_pkg.sv dv/tb/rpa_tb_axi_mem.sv dv/tb/rpa_tb_top.sv
 TB_CPP := dv/tb/rpa_tb_mem.cpp dv/model/rpa_model.cpp
-TB_DEPS := $(TB_SV) $(TB_CPP) $(wildcard dv/tb/*.svh dv/tests/*.svh) dv/model/rpa_model.h $(TB_LIST) \
+TB_DEPS := $(TB_SV) $(TB_CPP) $(wildcard dv/tb/*.svh dv/tests/*.svh) dv/model/rpa_model.h $(TB_LIST) $(TB_KNOWN) \
   $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 
 .PHONY: tb-build
@@ -27,8 +28,11 @@ $(TB_BIN): $(TB_DEPS)
 
 # One make target per line of the test list. Every seed runs, a failing
 # seed fails the target, and tests marked f64 check their JSON dumps too.
+# A test of the known-failures list is run and reported but does not fail
+# the target, and fails it once it passes, so that the list stays true.
 tb_seeds = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk '$$1 == "$(1)" { for (i = 3; i <= NF; i++) print $$i }')
 tb_check = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk '$$1 == "$(1)" { print $$2 }')
+tb_known = $(shell sed -e 's/\#.*//' $(TB_KNOWN) | awk '$$1 == "$(1)" { print "known" }')
 
 define TB_TEST_RULE
 .PHONY: top-$(1)
@@ -41,12 +45,15 @@ top-$(1): $(TB_BIN)
 	  echo "top-$(1): seed $$$$seed"; \
 	  if ! $(TB_BIN) +TEST=$(1) +verilator+seed+$$$$seed +verilator+rand+reset+2 \
 	      +JSON=$(TB_BUILD)/$(1)/seed$$$$seed.jsonl > $$$$log 2>&1; then \
-	    tail -n 40 $$$$log; echo "top-$(1): seed $$$$seed FAILED"; exit 1; \
+	    tail -n 40 $$$$log; \
+	    $(if $(call tb_known,$(1)),echo "top-$(1): seed $$$$seed KNOWN FAILURE (Raipur-ATTN known issues)"; continue;) \
+	    echo "top-$(1): seed $$$$seed FAILED"; exit 1; \
 	  fi; \
 	  grep -E '^(TARGET|PERF|TEST)' $$$$log; \
+	  $(if $(call tb_known,$(1)),echo "top-$(1): seed $$$$seed passes but is on the known-failures list"; exit 1;) \
 	done
-	$(if $(filter f64,$(call tb_check,$(1))),$(PYTHON) dv/model/f64_check.py $(TB_BUILD)/$(1)/*.jsonl \
-	  --report $(TB_BUILD)/$(1)/f64_report.txt)
+	$(if $(call tb_known,$(1)),,$(if $(filter f64,$(call tb_check,$(1))),$(PYTHON) dv/model/f64_check.py $(TB_BUILD)/$(1)/*.jsonl \
+	  --report $(TB_BUILD)/$(1)/f64_report.txt))
 endef
 
 TB_TEST_NAMES := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF { print $$1 }')
