@@ -106,9 +106,12 @@ Ports
 APB accesses complete in the second cycle of the access phase or later
 (``s_apb_pready`` may be held low for wait states). Every register is 32 bits.
 Writes with ``s_apb_pstrb`` other than 4'b1111 to a writable register are
-refused with ``s_apb_pslverr`` and change nothing. An access to an address not
-in the register map completes with ``s_apb_pslverr`` set, reads return zero,
-and writes change nothing.
+refused with ``s_apb_pslverr`` and change nothing. A write to a read-only
+register (``ID``, ``QUEUE``, ``REFUSED``, the three counters and
+``JOB_STATUS``) completes without ``s_apb_pslverr``, whatever its strobes,
+and changes nothing. An access to an address not in the register map
+completes with ``s_apb_pslverr`` set, reads return zero, and writes change
+nothing.
 
 Registers
 ---------

@@ -1,3 +1,12 @@
+typedef struct {
+  bit        write;
+  bit [11:0] addr;
+  bit [31:0] wdata;
+  bit [3:0]  strb;
+  bit [31:0] rdata;
+  bit        slverr;
+} apb_transfer_t;
+
 class rpa_tb_apb_driver;
   virtual rpa_tb_ctrl_if vif;
   int copy;
@@ -86,6 +95,28 @@ class rpa_tb_apb_driver;
       tb_error(
           $sformatf(
           "copy %0d: %s (0x%03h) reads 0x%08h, expected 0x%08h", copy, what, addr, data, expected));
+  endtask
+
+  // Runs the transfers back to back, psel staying high from one access phase
+  // into the next setup phase. With reset_hold above zero, reset is held for
+  // that many cycles first and the first setup phase is the cycle in which
+  // rst_n rises.
+  task automatic chain(ref apb_transfer_t transfers[$], input int reset_hold = 0);
+    while (busy) @(negedge vif.clk);
+    busy = 1'b1;
+    @(negedge vif.clk);
+    if (reset_hold > 0) begin
+      vif.rst_n = 1'b0;
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      cycles(reset_hold);
+      vif.rst_n = 1'b1;
+    end
+    foreach (transfers[i]) begin
+      setup(transfers[i].write, transfers[i].addr, transfers[i].wdata, transfers[i].strb);
+      finish(transfers[i].rdata, transfers[i].slverr);
+    end
+    busy = 1'b0;
   endtask
 
   // Holds reset for the given cycles. With access_after set, an access

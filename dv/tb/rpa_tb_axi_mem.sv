@@ -134,6 +134,7 @@ module rpa_tb_axi_mem
     if (shown_order >= 0) return;
 
     rvalid <= 1'b0;
+    if (cfg.hold_responses) return;
     if (chance(cfg.r_gap_pct)) return;
     if (!cfg.interleave && locked_order >= 0) pick = find_read(locked_order);
     else begin
@@ -156,7 +157,8 @@ module rpa_tb_axi_mem
       rvalid <= 1'b1;
       rid <= IdWidth'(burst.id);
       rdata <= data;
-      rresp <= 2'(burst.resp);
+      rresp <= cfg.resp_beat < 0 || burst.sent == (cfg.resp_beat < burst.beats ? cfg.resp_beat :
+          burst.beats - 1) ? 2'(burst.resp) : 2'b00;
       rlast <= burst.sent == burst.beats - 1;
       shown_order = burst.order;
       if (!cfg.interleave) locked_order = burst.order;
@@ -175,6 +177,8 @@ module rpa_tb_axi_mem
                        job: job, resp: resp});
       writes_open++;
       cfg.aw_bursts++;
+      cfg.writes_outstanding = writes_open;
+      if (writes_open > cfg.max_writes_outstanding) cfg.max_writes_outstanding = writes_open;
       if (writes_open > MaxWriteBursts)
         tb_error($sformatf("port %0d: %0d write bursts outstanding", Port, writes_open));
     end
@@ -187,7 +191,11 @@ module rpa_tb_axi_mem
   task automatic take_write_beat();
     if (wvalid && writes.size() == 0 && !awvalid)
       tb_error($sformatf("port %0d: wvalid ahead of its AW", Port));
-    if (wvalid && wready) early_beats.push_back('{data: wdata, last: wlast});
+    if (wvalid && wready) begin
+      early_beats.push_back('{data: wdata, last: wlast});
+      cfg.w_beats++;
+      cfg.w_in_burst = !wlast;
+    end
     while (early_beats.size() > 0 && writes.size() > 0) begin
       write_burst_t burst = writes[0];
       write_beat_t beat = early_beats.pop_front();
@@ -216,6 +224,7 @@ module rpa_tb_axi_mem
       tb_port_bresp(Port, responses[0].job);
       void'(responses.pop_front());
       writes_open--;
+      cfg.writes_outstanding = writes_open;
     end
     if (responses.size() > 0 && cycle >= responses[0].due) begin
       bvalid <= 1'b1;
@@ -237,6 +246,8 @@ module rpa_tb_axi_mem
       shown_order  = -1;
       locked_order = -1;
       writes_open  = 0;
+      cfg.writes_outstanding = 0;
+      cfg.w_in_burst = 1'b0;
       arready <= 1'b0;
       rvalid  <= 1'b0;
       awready <= 1'b0;

@@ -366,6 +366,11 @@ extern "C" int tb_job_inject_outstanding(int id) {
   return job == nullptr ? -1 : job->read_inject_outstanding;
 }
 
+extern "C" int tb_job_outstanding(int id) {
+  Job *job = find_job(id);
+  return job == nullptr ? -1 : job->outstanding;
+}
+
 // refused doorbell
 extern "C" void tb_job_forget(int id) {
   Job *job = find_job(id);

@@ -60,6 +60,7 @@ package rpa_tb_pkg;
   );
   import "DPI-C" function int tb_job_beats_expected(input int id);
   import "DPI-C" function int tb_job_inject_outstanding(input int id);
+  import "DPI-C" function int tb_job_outstanding(input int id);
   import "DPI-C" function void tb_job_forget(input int id);
   import "DPI-C" function int tb_job_evaluate(
     input  int id,

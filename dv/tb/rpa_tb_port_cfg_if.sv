@@ -7,6 +7,8 @@ interface rpa_tb_port_cfg_if;
   bit     reorder = 0;  // pick among ready IDs at random instead of oldest first
   bit     interleave = 0;  // switch ID between beats of one burst
   bit     hold_reads = 0;  // keep arready low
+  bit     hold_responses = 0;  // keep rvalid low once the shown beat is taken
+  int     resp_beat = -1;  // only this beat of a failing burst carries the error, -1 for all
 
   // WRITE CHANNELS
   int     aw_ready_pct = 100;
@@ -18,5 +20,9 @@ interface rpa_tb_port_cfg_if;
   longint r_beats = 0;
   longint aw_bursts = 0;
   int     max_reads_outstanding = 0;
+  longint w_beats = 0;
+  bit     w_in_burst = 0;  // a W beat without wlast has been taken
+  int     writes_outstanding = 0;  // AW taken, B not yet taken
+  int     max_writes_outstanding = 0;
 
 endinterface
