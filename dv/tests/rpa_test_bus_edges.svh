@@ -712,6 +712,148 @@ class rpa_test_bus_edges extends rpa_tb_test;
     count += busy.size();
   endtask
 
+  // QUEUE ACCESS BACK TO BACK
+  // Staging writes and doorbells come back to back, so a doorbell must copy
+  // the staging registers as they stand in its own access.
+  function automatic void stage_transfers(rpa_tb_job job, ref apb_transfer_t chain[$]);
+    foreach (job.regs[i])
+      if (!board.staged_valid[0] || board.staged[0][i] != job.regs[i]) begin
+        chain.push_back(transfer(1'b1, AddrDesc + 12'(4 * i), job.regs[i]));
+        board.staged[0][i] = job.regs[i];
+      end
+    board.staged_valid[0] = 1'b1;
+  endfunction
+
+  function automatic rpa_tb_job variant(rpa_tb_job base, string name, int heads, int tok_end);
+    rpa_tb_job job = base.clone(name);
+    job.regs[REG_CFG][19:16] = 4'(heads);
+    job.regs[REG_TOK_END] = tok_end;
+    job.set_addr(REG_OUT_LO, builder.alloc_out(job.op(), job.out_bytes()));
+    return job;
+  endfunction
+
+  function automatic void accept(rpa_tb_job job);
+    job.slot = board.tail[0];
+    board.tail[0] = (board.tail[0] + 1) % QueueDepth;
+    board.pending[0].push_back(job);
+  endfunction
+
+  function automatic bit [31:0] queue_value(int occupied, int oldest, int next);
+    return 32'(occupied) | (32'(oldest) << 8) | (32'(next) << 16) | (32'(occupied == QueueDepth) << 24);
+  endfunction
+
+  task automatic doorbell_chain();
+    rpa_tb_job first = builder.attention("chain_first", 0, OpNorm, Fp8, 64, 2, 0, 40);
+    rpa_tb_job second = variant(first, "chain_second", 1, 23);
+    rpa_tb_job third = variant(second, "chain_third", 1, 23);
+    rpa_tb_job jobs[$] = '{first, second, third};
+    apb_transfer_t chain[$];
+    int queue_read[3];
+    int status_read[3];
+    int start = board.tail[0];
+
+    env.quiet_port(0);
+    foreach (jobs[i]) jobs[i].model_id = tb_job_register(0, jobs[i].packed_regs());
+    foreach (jobs[i]) begin
+      stage_transfers(jobs[i], chain);
+      chain.push_back(transfer(1'b1, AddrDoorbell, $urandom));
+      queue_read[i] = chain.size();
+      chain.push_back(transfer(1'b0, AddrQueue));
+      status_read[i] = chain.size();
+      chain.push_back(transfer(1'b0, AddrJobStatus + 12'(4 * ((start + i) % QueueDepth))));
+    end
+    apb.chain(chain);
+    foreach (jobs[i]) accept(jobs[i]);
+
+    foreach (chain[i]) if (chain[i].write) expect_transfer(chain[i], 1'b0, "doorbell chain");
+    foreach (jobs[i]) begin
+      expect_transfer(chain[queue_read[i]], 1'b0, $sformatf("QUEUE right after doorbell %0d", i),
+                      1'b1, queue_value(i + 1, start, (start + i + 1) % QueueDepth));
+      expect_transfer(chain[status_read[i]], 1'b0, $sformatf("JOB_STATUS right after doorbell %0d",
+                                                             i));
+      if (chain[status_read[i]].rdata[1:0] == 2'd0)
+        tb_error($sformatf("entry %0d reads free right after its doorbell", jobs[i].slot));
+    end
+    board.drain(0);
+    foreach (jobs[i]) expect_error(jobs[i], 0);
+    count += jobs.size();
+  endtask
+
+  // A full queue of finished descriptor errors. RETIRE and DOORBELL
+  // alternate back to back, and the doorbell after the last free entry is
+  // taken is refused.
+  task automatic retire_chain();
+    rpa_tb_job base = builder.attention("retire_chain_base", 0, OpNorm, Bf16, 64, 2, 0, 30);
+    rpa_tb_job late = variant(base, "retire_chain_late", 2, 30);
+    rpa_tb_job fillers[$];
+    apb_transfer_t chain[$];
+    bit [31:0] refused;
+    bit [31:0] status;
+    int oldest;
+    int queue_read;
+    int refilled_read;
+
+    env.quiet_port(0);
+    board.drain(0);
+    for (int i = 0; i < QueueDepth; i++) begin
+      rpa_tb_job job = base.clone($sformatf("retire_chain_filler_%0d", i));
+      job.regs[REG_CFG][1:0] = 2'd3;
+      board.submit(job);
+      fillers.push_back(job);
+    end
+    oldest = fillers[0].slot;
+    board.wait_oldest(0, status);
+    board.check_job(fillers[0], status);
+    repeat (20) begin
+      apb.read_ok(AddrJobStatus + 12'(4 * fillers[1].slot), status);
+      if (status[1:0] == 2'd3) break;
+    end
+    board.check_job(fillers[1], status);
+    apb.read_ok(AddrRefused, refused);
+    base.model_id = tb_job_register(0, base.packed_regs());
+    late.model_id = tb_job_register(0, late.packed_regs());
+
+    stage_transfers(base, chain);
+    chain.push_back(transfer(1'b1, AddrRetire, $urandom));
+    chain.push_back(transfer(1'b1, AddrDoorbell, $urandom));
+    queue_read = chain.size();
+    chain.push_back(transfer(1'b0, AddrQueue));
+    chain.push_back(transfer(1'b1, AddrRetire, $urandom));
+    refilled_read = chain.size();
+    chain.push_back(transfer(1'b0, AddrJobStatus + 12'(4 * oldest)));
+    chain.push_back(transfer(1'b0, AddrJobStatus + 12'(4 * ((oldest + 1) % QueueDepth))));
+    stage_transfers(late, chain);
+    chain.push_back(transfer(1'b1, AddrDoorbell, $urandom));
+    chain.push_back(transfer(1'b1, AddrDoorbell, $urandom));
+    chain.push_back(transfer(1'b0, AddrRefused));
+    chain.push_back(transfer(1'b0, AddrQueue));
+    apb.chain(chain);
+
+    for (int i = 0; i < 2; i++) begin
+      tb_job_retire(board.pending[0][0].model_id);
+      void'(board.pending[0].pop_front());
+    end
+    accept(base);
+    accept(late);
+    foreach (chain[i]) begin
+      bit refused_doorbell = i == chain.size() - 3;
+      if (chain[i].write) expect_transfer(chain[i], refused_doorbell, "retire chain");
+    end
+    expect_transfer(chain[queue_read], 1'b0, "QUEUE after RETIRE and DOORBELL", 1'b1,
+                    queue_value(QueueDepth, (oldest + 1) % QueueDepth, (oldest + 1) % QueueDepth));
+    expect_transfer(chain[refilled_read], 1'b0, "JOB_STATUS of the refilled entry");
+    if (chain[refilled_read].rdata[1:0] == 2'd0) tb_error("retire chain: refilled entry reads free");
+    expect_transfer(chain[refilled_read+1], 1'b0, "JOB_STATUS of the retired entry", 1'b1, 32'h0);
+    expect_transfer(chain[chain.size()-2], 1'b0, "REFUSED after a refused doorbell", 1'b1,
+                    refused + 1);
+    expect_transfer(chain[chain.size()-1], 1'b0, "QUEUE full again", 1'b1,
+                    queue_value(QueueDepth, (oldest + 2) % QueueDepth, (oldest + 2) % QueueDepth));
+    board.drain(0);
+    expect_error(base, 0);
+    expect_error(late, 0);
+    count += QueueDepth + 2;
+  endtask
+
   // RESET IN TRAFFIC
   task automatic expect_reset_values(string what);
     apb.expect_read(AddrQueue, 32'h0, {"QUEUE after ", what});
@@ -874,6 +1016,8 @@ class rpa_test_bus_edges extends rpa_tb_test;
     write_stall("w_stall", 1);
     write_stall("b_stall", 2);
     register_sweep();
+    doorbell_chain();
+    retire_chain();
     reset_in_traffic();
     reset_in_write_burst();
     finish_checks(count);
