@@ -1004,7 +1004,7 @@ class rpa_test_bus_edges extends rpa_tb_test;
   endtask
 
   task run();
-    watchdog_cycles = 400_000;
+    watchdog_cycles = 250_000;
     power_on();
     interleave();
     held_responses();
