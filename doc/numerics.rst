@@ -278,6 +278,16 @@ ulp. ``dv/model/f64_check.py`` measures this on every normalized job that the
 tests check, and the README gives the figure with the make target that
 measured it.
 
+The bound applies only where the rules above can follow float64 attention.
+That is a job with finite scales and a finite w, in which every attended
+score is finite and lies between -32768 and 32767, and an output element
+whose float64 value is finite and below the BF16 overflow threshold.
+Elsewhere the saturated running maximum and the FP32 range define the
+result, and the bit-exact model alone checks it. For example, every score
+above 32767 gets probability 1, and a head whose scores all lie more than
+126 below -32768 has a subnormal or zero running sum, so it writes
+infinities or zeros where float64 attention gives a weighted average.
+
 The error of an output element is the per-token error of its probabilities
 times the cancellation ratio ``sum |p v| / |sum p v|`` of the element. A
 16-bit probability with a 2^-16 step of X had a per-token error near 2^-15,
