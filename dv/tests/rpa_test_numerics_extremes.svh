@@ -237,6 +237,7 @@ class rpa_test_numerics_base extends rpa_tb_test;
         1: body = 32'h7FC0_0000 | 32'($urandom_range(255, 1));
         2: body = j % 2 ? 32'hFF80_0000 : 32'h7F80_0000;
         3: body = j % 4 ? rand_fp32(118, 134, 1'b1) : 32'h0;
+        4: body = rand_fp32(0, 254, 1'b1);
         default: body = rand_fp32(118, 134, 1'b1);
       endcase
       tb_mem_write32(record + 256 + 4 * (head * head_dim + j), int'(body));
@@ -756,43 +757,126 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
               chance(20) ? 16'h0 : {1'($urandom), 8'(rand_range(exp - 14, exp - 1) + 127), 7'($urandom)});
   endfunction
 
-  task automatic sweep(int jobs);
+  function automatic rpa_tb_job sweep_scored(int n);
     bit [31:0] scales[8] = '{
         32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h0040_0000,
         32'h7F7F_FFFF, 32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000
     };
-    builder.masked_special_permille = 1000;
-    for (int n = 0; n < jobs; n++) begin
-      int heads = rand_range(1, 8);
-      int head_dim = chance(50) ? 64 : 128;
-      int op = chance(30) ? OpPartial : OpNorm;
-      int unsigned first = rand_range(0, 40);
-      int unsigned last = first + rand_range(1, 70);
-      int unsigned window = chance(40) ? rand_range(first, last) : 0;
-      int unsigned attended = first > window ? first : window;
-      bit in_range = 1'b1;
-      rpa_tb_job job = scored($sformatf("sweep_%0d", n), op, head_dim, heads, first, last, window);
-      job.copy = n % 2;
-      for (int h = 0; h < heads; h++) begin
-        int score_class = rand_range(0, 5);
-        int sign_mode = rand_range(0, 2);
-        for (longint t = attended; t < longint'(last); t++) begin
-          int token_class = score_class;
-          if (chance(4)) token_class = chance(20) ? 6 : rand_range(0, 5);
-          random_score(job, h, t, token_class, sign_mode, in_range);
-        end
+    int heads = rand_range(1, 8);
+    int head_dim = chance(50) ? 64 : 128;
+    int op = chance(30) ? OpPartial : OpNorm;
+    int unsigned first = rand_range(0, 40);
+    int unsigned last = first + rand_range(1, 70);
+    int unsigned window = chance(40) ? rand_range(first, last) : 0;
+    int unsigned attended = first > window ? first : window;
+    bit in_range = 1'b1;
+    rpa_tb_job job = scored($sformatf("sweep_%0d", n), op, head_dim, heads, first, last, window);
+    job.copy = n % 2;
+    for (int h = 0; h < heads; h++) begin
+      int score_class = rand_range(0, 5);
+      int sign_mode = rand_range(0, 2);
+      for (longint t = attended; t < longint'(last); t++) begin
+        int token_class = score_class;
+        if (chance(4)) token_class = chance(20) ? 6 : rand_range(0, 5);
+        random_score(job, h, t, token_class, sign_mode, in_range);
       end
-      // A special value only meets the builder's scale, because a w that
-      // rounds to zero turns its infinity into NaN.
-      if (chance(25)) begin
-        int pick = rand_range(0, 7);
-        job.regs[REG_V_SCALE] = scales[pick];
-        if (pick >= 4) in_range = 1'b0;
-      end else if (chance(12) && attended < last)
-        set_elem(row_addr(job, 1, rand_range(attended, last - 1)), Bf16, rand_range(0, head_dim - 1),
-                 chance(50) ? 16'hFFC1 : {1'($urandom), 15'h7F80});
-      job.dump_json = op == OpNorm && in_range;
-      one(job);
+    end
+
+    // A special value only meets the builder's scale, because a w that
+    // rounds to zero turns its infinity into NaN.
+    if (chance(25)) begin
+      int pick = rand_range(0, 7);
+      job.regs[REG_V_SCALE] = scales[pick];
+      if (pick >= 4) in_range = 1'b0;
+    end else if (chance(12) && attended < last)
+      set_elem(row_addr(job, 1, rand_range(attended, last - 1)), Bf16, rand_range(0, head_dim - 1),
+               chance(50) ? 16'hFFC1 : {1'($urandom), 15'h7F80});
+    job.dump_json = op == OpNorm && in_range;
+    return job;
+  endfunction
+
+  // Scales of any exponent and sign against inputs of a random spread
+  function automatic rpa_tb_job sweep_scaled(int n);
+    elem_profile_t key_profile = builder.key_profile;
+    rpa_tb_job job;
+    builder.k_scale = rand_fp32(0, 254, 1'b1);
+    builder.v_scale = rand_fp32(40, 220, 1'b1);
+    builder.key_profile.exp_lo = rand_range(-9, 0);
+    builder.key_profile.exp_hi = builder.key_profile.exp_lo + rand_range(0, 12);
+    builder.key_profile.special_permille = rand_range(0, 30);
+    builder.key_profile.special_mask = SpecialSubnormal | SpecialZero;
+    job = builder.attention($sformatf("sweep_scaled_%0d", n), n % 2, chance(30) ? OpPartial : OpNorm,
+                            rand_range(Fp8, Bf16), chance(50) ? 64 : 128, rand_range(1, 8),
+                            rand_range(0, 30), rand_range(31, 90), chance(30) ? rand_range(0, 60) : 0);
+    builder.key_profile = key_profile;
+    builder.k_scale = 0;
+    builder.v_scale = 0;
+    return job;
+  endfunction
+
+  function automatic bit [31:0] pick_max();
+    case (rand_range(0, 9))
+      0: return {1'($urandom), 31'h7F80_0000};
+      1: return chance(50) ? 32'h7FC0_0000 : {1'($urandom), 8'hFF, 23'($urandom_range(32'h7F_FFFF, 1))};
+      2: return chance(50) ? 32'h46FF_FE00 : 32'hC700_0000;
+      3: return chance(50) ? 32'h4700_0000 : 32'hC700_0100;
+      4: return {1'($urandom), 8'h0, 23'($urandom)};
+      5: return rand_fp32(150, 254, 1'b1);
+      6: return rand_fp32(100, 130, 1'b1);
+      default: return rand_fp32(120, 141, 1'b1);
+    endcase
+  endfunction
+
+  function automatic bit [31:0] pick_sum();
+    case (rand_range(0, 11))
+      0: return {1'($urandom), 31'h0};
+      1: return {1'b0, 8'h0, 23'($urandom)};
+      2: return chance(50) ? 32'h7F7F_FFFF : 32'h7F80_0000;
+      3: return chance(70) ? 32'hFF80_0001 : 32'h7FC0_0000;
+      4: return rand_fp32(100, 140, 1'b1);
+      5: return rand_fp32(200, 254, 1'b0);
+      default: return rand_fp32(100, 140, 1'b0);
+    endcase
+  endfunction
+
+  // Records of random extreme headers and bodies, written by the testbench
+  function automatic rpa_tb_job sweep_merge(int n);
+    int heads = rand_range(1, 8);
+    int head_dim = chance(50) ? 64 : 128;
+    int records = chance(50) ? 16 : rand_range(1, 16);
+    int unsigned stride;
+    longint base = builder.alloc_records(records, head_dim, heads, stride);
+    for (int i = 0; i < records; i++) begin
+      longint record = base + longint'(i) * stride;
+      clear_header(record);
+      for (int h = 0; h < heads; h++)
+        put_head(record, head_dim, h, pick_max(), pick_sum(), chance(70) ? 0 : rand_range(1, 4));
+    end
+    return builder.merge($sformatf("sweep_merge_%0d", n), n % 2, head_dim, heads, base, records, stride);
+  endfunction
+
+  // Jobs go in batches of up to six across both copies, so each runs right
+  // behind another extreme job without a drained queue between them.
+  task automatic sweep(int jobs);
+    int n = 0;
+    builder.masked_special_permille = 1000;
+    while (n < jobs) begin
+      rpa_tb_job batch[$];
+      int size = rand_range(1, 6);
+      for (int copy = 0; copy < NumCopies; copy++)
+        if (chance(50)) env.busy_port(copy);
+        else begin
+          env.quiet_port(copy);
+          env.port[copy].read_latency = rand_range(1, 200);
+        end
+      for (int i = 0; i < size && n < jobs; i++) begin
+        int kind = rand_range(0, 9);
+        batch.push_back(kind < 6 ? sweep_scored(n) : (kind < 8 ? sweep_scaled(n) : sweep_merge(n)));
+        n++;
+      end
+      run_all(batch);
+      count += batch.size();
+      foreach (batch[i]) expect_error(batch[i], 0);
     end
     builder.masked_special_permille = 150;
   endtask
@@ -800,7 +884,7 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
   task run();
     int sweep_jobs = 30;
     void'($value$plusargs("SWEEP=%d", sweep_jobs));
-    watchdog_cycles = 600_000 + 3_000 * longint'(sweep_jobs);
+    watchdog_cycles = 600_000 + 5_000 * longint'(sweep_jobs);
     board.job_timeout = 100_000;
     error_limit = 60;
     power_on();
