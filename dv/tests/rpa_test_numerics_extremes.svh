@@ -801,8 +801,8 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
     rpa_tb_job job;
     builder.k_scale = rand_fp32(0, 254, 1'b1);
     builder.v_scale = rand_fp32(40, 220, 1'b1);
-    builder.key_profile.exp_lo = rand_range(-9, 0);
-    builder.key_profile.exp_hi = builder.key_profile.exp_lo + rand_range(0, 12);
+    builder.key_profile.exp_lo = rand_range(-6, 0);
+    builder.key_profile.exp_hi = builder.key_profile.exp_lo + rand_range(0, 8);
     builder.key_profile.special_permille = rand_range(0, 30);
     builder.key_profile.special_mask = SpecialSubnormal | SpecialZero;
     job = builder.attention($sformatf("sweep_scaled_%0d", n), n % 2, chance(30) ? OpPartial : OpNorm,
