@@ -19,6 +19,7 @@ class rpa_tb_job_builder;
   int masked_special_permille = 150;
   int stride_pad_max = 2;
   bit duplicate_page;  // two table entries name one physical page
+  int page_repeat = 0;  // above 0, logical page i reuses the physical page of page i mod page_repeat
   bit odd_half_out;  // 128-aligned outputs at an odd 128-byte offset
   bit odd_half_query;
   bit [31:0] k_scale = 32'h0;  // zero picks a random scale
@@ -129,6 +130,7 @@ class rpa_tb_job_builder;
     physical = new[num_pages];
     foreach (physical[i]) physical[i] = page_number_base + order[i];
     if (duplicate_page && num_pages >= 2) physical[num_pages-1] = physical[0];
+    if (page_repeat > 0) foreach (physical[i]) physical[i] = physical[i%page_repeat];
 
     // block table
     table_addr = alloc(4 * (last_page + 1) + 256, 256);
