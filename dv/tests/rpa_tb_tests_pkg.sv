@@ -125,6 +125,7 @@ package rpa_tb_tests_pkg;
     rpa_test_queue_order queue_order;
     rpa_test_gate gate;
     rpa_test_modes modes;
+    rpa_test_modes_pairs modes_pairs;
     rpa_test_error_points error_points;
     rpa_test_bus_edges bus_edges;
     rpa_test_numerics_extremes numerics_extremes;
@@ -184,6 +185,10 @@ package rpa_tb_tests_pkg;
       "modes": begin
         modes = new(env);
         return modes;
+      end
+      "modes_pairs": begin
+        modes_pairs = new(env);
+        return modes_pairs;
       end
       "error_points": begin
         error_points = new(env);

@@ -241,11 +241,15 @@ class rpa_test_modes extends rpa_tb_test;
     int fmt;
     int head_dim;
     int heads;
+    pick_mode(copy, fmt, head_dim, heads);
+    return record_merge(copy, name, head_dim, heads);
+  endfunction
+
+  // merge of testbench records
+  function automatic rpa_tb_job record_merge(int copy, string name, int head_dim, int heads);
     int count = chance(30) ? MaxPartials : rand_range(1, MaxPartials);
     int unsigned stride;
-    longint records;
-    pick_mode(copy, fmt, head_dim, heads);
-    records = builder.alloc_records(count, head_dim, heads, stride);
+    longint records = builder.alloc_records(count, head_dim, heads, stride);
     for (int i = 0; i < count; i++) begin
       int kind;
       randcase
@@ -281,17 +285,21 @@ class rpa_test_modes extends rpa_tb_test;
   // A descriptor that fails one check, in a mode the last job did not have
   function automatic rpa_tb_job broken_job(int copy, string name);
     rpa_tb_job job;
-    if (chance(30)) begin
-      job = synthetic_merge(copy, name);
+    if (chance(30)) job = synthetic_merge(copy, name);
+    else job = attention_job(copy, chance(50) ? OpNorm : OpPartial, name);
+    break_descriptor(job);
+    return job;
+  endfunction
+
+  function automatic void break_descriptor(rpa_tb_job job);
+    broken.push_back(job);
+    job.dump_json = 1'b0;
+    if (job.op() == 2) begin
       if (chance(50)) job.regs[REG_PART_COUNT] = chance(50) ? 0 : 17 + rand_range(0, 14);
       else job.regs[REG_CFG][5:4] = 2'(rand_range(2, 3));
-      broken.push_back(job);
-      return job;
+      return;
     end
-    job = attention_job(copy, chance(50) ? OpNorm : OpPartial, name);
     if (recent.size() > 0 && recent[$] == job) void'(recent.pop_back());
-    job.dump_json = 1'b0;
-    broken.push_back(job);
     case (rand_range(0, 5))
       0: job.regs[REG_CFG][1:0] = 2'd3;
       1: job.regs[REG_CFG][5:4] = 2'(rand_range(2, 3));
@@ -300,7 +308,6 @@ class rpa_test_modes extends rpa_tb_test;
       4: job.regs[REG_TOK_BEGIN] = job.regs[REG_TOK_END] + 1;
       default: job.regs[REG_Q_LO] = job.regs[REG_Q_LO] + 32'h40;
     endcase
-    return job;
   endfunction
 
   function automatic int pick_kind();
@@ -317,7 +324,7 @@ class rpa_test_modes extends rpa_tb_test;
 
   // Adds the next group of jobs to the copy's backlog. The kind of job
   // changes from one group to the next.
-  function automatic void next_group(int copy);
+  virtual function void next_group(int copy);
     string name = $sformatf("modes_c%0d_%0d", copy, made[copy]);
     int kind;
     rpa_tb_job jobs[$];
@@ -419,6 +426,7 @@ class rpa_test_modes extends rpa_tb_test;
         done_beats += beats[id];
       end
     end
+    if (chance(20)) env.apb[copy].write_ok(AddrCntClear, $urandom & ~32'h1);
     env.read_counters(copy, value[0], value[1], value[2]);
     port_beats = env.port[copy].r_beats - beats_base[copy];
     foreach (value[i])
@@ -467,8 +475,18 @@ class rpa_test_modes extends rpa_tb_test;
   endtask
 
   // SUBMISSION
+  // Register bits above each field's width, which read back as zero and
+  // must not reach the job
+  function automatic void add_junk(rpa_tb_job job);
+    job.regs[REG_CFG][31:25] = 7'($urandom);
+    foreach (job.regs[i])
+      if (desc_reg_mask(i) == 32'h0000_00FF) job.regs[i][31:8] = 24'($urandom);
+    job.regs[REG_PART_COUNT][31:5] = 27'($urandom);
+  endfunction
+
   task automatic accept(rpa_tb_job job);
     int id;
+    if (chance(30)) add_junk(job);
     board.prepare(job);
     id = job.model_id;
     products[id] = is_broken(job) ? 0 : row_products(job);
@@ -491,15 +509,17 @@ class rpa_test_modes extends rpa_tb_test;
   task automatic refuse(int copy, int repeats);
     rpa_tb_job job;
     bit [31:0] refused_count;
-    int kind = rand_range(0, 3);
+    int kind = rand_range(0, 4);
     string name = $sformatf("refused_c%0d_%0d", copy, refusals);
-    if (kind == 0) job = synthetic_merge(copy, name);
-    else job = attention_job(copy, kind == 1 ? OpPartial : OpNorm, name);
+    if (kind < 2) job = synthetic_merge(copy, name);
+    else job = attention_job(copy, kind == 2 ? OpPartial : OpNorm, name);
     job.regs[REG_CFG][24] = 1'b1;
     for (int i = 0; i < job.out_bytes(); i += 4) begin
       refused_addr.push_back(job.get_addr(REG_OUT_LO) + i);
       refused_words.push_back(tb_mem_read32(job.get_addr(REG_OUT_LO) + i));
     end
+    if (kind == 1 || kind == 4) break_descriptor(job);
+    if (chance(30)) add_junk(job);
     env.apb[copy].read_ok(AddrRefused, refused_count);
     board.prepare(job);
     for (int i = 0; i < repeats; i++) begin
@@ -694,6 +714,52 @@ class rpa_test_modes extends rpa_tb_test;
     accepted += count + 1;
   endtask
 
+  // INTERRUPT CLEARS AGAINST COMPLETIONS
+  // IRQ_STATUS is cleared back to back while one job at a time completes. A
+  // set that meets a clear in one cycle must win, so every completion shows
+  // on irq for at least a cycle or leaves its bit set.
+  task automatic clear_race(int copy, int rounds);
+    rpa_tb_apb_driver apb = env.apb[copy];
+    apb.write_ok(AddrIrqEnable, 32'h3);
+    for (int round = 0; round < rounds; round++) begin
+      string name = $sformatf("clear_race_c%0d_%0d", copy, round);
+      rpa_tb_job job;
+      bit [31:0] status;
+      bit [31:0] value;
+      bit seen_high = 1'b0;
+      bit stop = 1'b0;
+      int writes = 0;
+      randcase
+        3: job = attention_job(copy, OpNorm, name);
+        2: job = attention_job(copy, OpPartial, name);
+        2: job = synthetic_merge(copy, name);
+        2: job = broken_job(copy, name);
+      endcase
+      job.regs[REG_CFG][24] = 1'b1;
+      apb.write_ok(AddrIrqStatus, 32'h3);
+      accepted++;
+      fork
+        while (!stop) begin
+          apb.cycles(1);
+          if (apb.vif.irq === 1'b1) seen_high = 1'b1;
+        end
+        begin
+          board.submit(job);
+          do begin
+            apb.write_ok(AddrIrqStatus, 32'h3);
+            if (++writes % 8 == 0) apb.read_ok(AddrJobStatus + 12'(4 * job.slot), status);
+          end while (status[1:0] != 2'd3 && writes < 50_000);
+          stop = 1'b1;
+        end
+      join
+      apb.read_ok(AddrIrqStatus, value);
+      if (!seen_high && value == 0)
+        tb_error($sformatf("%s: completed under IRQ_STATUS clears without irq or a status bit",
+                           job.describe()));
+      board.drain(copy);
+    end
+  endtask
+
   task run();
     void'($value$plusargs("MODES_JOBS=%d", jobs_per_copy));
     void'($value$plusargs("MODES_ROUNDS=%d", handoff_rounds));
@@ -729,6 +795,104 @@ class rpa_test_modes extends rpa_tb_test;
     env.port[0].read_latency = 3;
     env.port[1].read_latency = 3;
     for (int round = 0; round < handoff_rounds; round++) handoff(round, round % 2);
+    fork
+      clear_race(0, 2 * handoff_rounds);
+      clear_race(1, 2 * handoff_rounds);
+    join
+    finish_checks(accepted);
+  endtask
+endclass
+
+// Every ordered pair of modes back to back on both copies. A mode is the
+// kind (normalized, partial, merge), the format and d, and the sequence of
+// each copy is a de Bruijn sequence over the 12 modes, reversed on copy 1.
+class rpa_test_modes_pairs extends rpa_test_modes;
+  localparam int NumModes = 12;
+
+  int plan[NumCopies][$];
+  bit pair_seen[NumCopies][NumModes][NumModes];
+
+  function new(rpa_tb_env env);
+    super.new(env);
+  endfunction
+
+  function automatic void de_bruijn(ref int order[$]);
+    bit used[NumModes][NumModes];
+    bit extended;
+    order = '{0};
+    do begin
+      int previous = order[$];
+      extended = 1'b0;
+      for (int mode = NumModes - 1; mode >= 0 && !extended; mode--)
+        if (!used[previous][mode]) begin
+          used[previous][mode] = 1'b1;
+          order.push_back(mode);
+          extended = 1'b1;
+        end
+    end while (extended);
+  endfunction
+
+  virtual function void next_group(int copy);
+    int mode = plan[copy].pop_front();
+    int kind = mode / 4;
+    int fmt = (mode / 2) % 2;
+    int head_dim = mode % 2 == 1 ? 128 : 64;
+    int heads;
+    int unsigned first;
+    int unsigned last;
+    int unsigned window;
+    string name = $sformatf("pairs_c%0d_%0d_mode%0d", copy, made[copy], mode);
+    rpa_tb_job job;
+    if (made[copy] > 0) pair_seen[copy][last_kind[copy]][mode] = 1'b1;
+    last_kind[copy] = mode;
+    do heads = rand_range(1, 8); while (heads == last_heads[copy]);
+    last_heads[copy] = heads;
+
+    // a descriptor error now and then between two modes
+    if (chance(6)) begin
+      rpa_tb_job bad = broken_job(copy, {name, "_broken"});
+      bad.regs[REG_CFG][24] = chance(70);
+      backlog[copy].push_back(bad);
+    end
+    if (kind == 2) begin
+      job = record_merge(copy, name, head_dim, heads);
+      job.regs[REG_CFG][5:4] = 2'(fmt);
+    end else begin
+      pick_range(first, last, window);
+      job = fresh_attention(copy, kind, name, fmt, head_dim, heads, first, last, window);
+    end
+    job.regs[REG_CFG][24] = chance(70);
+    backlog[copy].push_back(job);
+    made[copy]++;
+  endfunction
+
+  task run();
+    int missing = 0;
+    de_bruijn(plan[0]);
+    for (int i = plan[0].size() - 1; i >= 0; i--) plan[1].push_back(plan[0][i]);
+    jobs_per_copy = plan[0].size();
+    watchdog_cycles = 150_000 + 2_000 * longint'(jobs_per_copy);
+    power_on();
+    for (int copy = 0; copy < NumCopies; copy++) begin
+      env.quiet_port(copy);
+      last_heads[copy] = 0;
+    end
+    env.port[0].reorder = 1'b1;
+    env.port[0].b_delay_max = 20;
+    env.port[1].interleave = 1'b1;
+    env.port[1].reorder = 1'b1;
+    env.port[1].ar_ready_pct = 60;
+    env.port[1].read_latency = 30;
+
+    fork
+      stream(0);
+      stream(1);
+    join
+    check_refused_outputs();
+    for (int copy = 0; copy < NumCopies; copy++)
+      for (int from = 0; from < NumModes; from++)
+        for (int to = 0; to < NumModes; to++) missing += !pair_seen[copy][from][to];
+    if (missing != 0) tb_error($sformatf("%0d mode pairs never ran back to back", missing));
     finish_checks(accepted);
   endtask
 endclass
