@@ -260,8 +260,8 @@ needs one register write and a doorbell.
      - ``PART_STRIDE``
      - bytes between partial records of a merge
 
-Bits above a field's width read back as zero. The high address registers
-hold bits [39:32] in bits [7:0].
+Bits above a field's width read back as zero and have no effect on the job.
+The high address registers hold bits [39:32] in bits [7:0].
 
 A descriptor that breaks any check below completes with a descriptor error
 and touches no memory:

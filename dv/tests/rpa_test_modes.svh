@@ -763,7 +763,7 @@ class rpa_test_modes extends rpa_tb_test;
   task run();
     void'($value$plusargs("MODES_JOBS=%d", jobs_per_copy));
     void'($value$plusargs("MODES_ROUNDS=%d", handoff_rounds));
-    watchdog_cycles = 300_000 + 6_000 * longint'(jobs_per_copy + handoff_rounds);
+    watchdog_cycles = 60_000 + 3_000 * longint'(jobs_per_copy + handoff_rounds);
     power_on();
     for (int copy = 0; copy < NumCopies; copy++) begin
       env.quiet_port(copy);
@@ -775,10 +775,7 @@ class rpa_test_modes extends rpa_tb_test;
     env.port[0].ar_ready_pct = 70;
     env.port[0].reorder = 1'b1;
     env.port[0].b_delay_max = 20;
-    env.port[1].interleave = 1'b1;
-    env.port[1].reorder = 1'b1;
-    env.port[1].r_gap_pct = 20;
-    env.port[1].read_latency = 40;
+    env.busy_port(1);
 
     // both copies stream at once against the one memory
     fork
@@ -871,7 +868,7 @@ class rpa_test_modes_pairs extends rpa_test_modes;
     de_bruijn(plan[0]);
     for (int i = plan[0].size() - 1; i >= 0; i--) plan[1].push_back(plan[0][i]);
     jobs_per_copy = plan[0].size();
-    watchdog_cycles = 150_000 + 2_000 * longint'(jobs_per_copy);
+    watchdog_cycles = 60_000 + 1_200 * longint'(jobs_per_copy);
     power_on();
     for (int copy = 0; copy < NumCopies; copy++) begin
       env.quiet_port(copy);
