@@ -649,7 +649,7 @@ class rpa_test_modes extends rpa_tb_test;
 
   // HANDOFF BETWEEN COPIES
   // Partial jobs on one copy, and the merge of their records rung on the
-  // other copy in the cycle after irq shows the last of them done. Pieces
+  // other copy as soon as irq shows the last of them done. Pieces
   // of the merge copy are queued ahead of the merge there.
   task automatic handoff(int round, int source);
     int target = 1 - source;
