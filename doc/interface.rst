@@ -197,7 +197,9 @@ of an attention job that completes without error:
    * - BF16, d = 128
      - 2 n G
 
-Merge jobs and descriptor-error jobs add nothing.
+Merge jobs and descriptor-error jobs add nothing. An attention job with a
+write error adds the same amounts as one without error, because it computes
+its whole output. A job with a read error adds at most these amounts.
 
 Descriptor
 ----------
@@ -331,6 +333,9 @@ write is refused with ``s_apb_pslverr`` and changes nothing.
      - a write of the job returned SLVERR or DECERR; every write burst of the
        job is still issued
 
+SLVERR or DECERR on any R beat of a job gives the read error, whatever the
+other beats of that burst return.
+
 Jobs complete in queue order, each one only after the jobs ahead of it. A
 descriptor-error job completes when it reaches the compute side, without
 waiting for anything else. A job with a read error completes only after every
@@ -338,7 +343,8 @@ read burst that was issued for it has returned its last beat, so no response
 of that job can reach a later job. A job without a read error completes only
 after the write response of its last write burst. The NaN flag is set when
 any element of the job's output, or any m, l or body element of its partial
-record, is a NaN.
+record, is a NaN. A job with a descriptor or read error writes no output,
+so its NaN flag is clear.
 
 Interrupt
 ---------

@@ -41,10 +41,10 @@ stops holding back the jobs behind it. Once a later job has read past it, it
 may not read again. Neighbouring pieces of a split sequence can share pages,
 so a burst that such a job still lists may be the next burst of a later job.
 The model gives it to the later job and reports the closed job only when no
-later job expects the burst. We count a descriptor-error job as a place in the
-queue, because the specification speaks of the next job without exception. A
-block table of the job behind a descriptor error is therefore refused while
-the job ahead of the error still owes reads.
+later job expects the burst. A descriptor-error job reads nothing and is
+passed over, so the job behind the oldest is the next job that reads at all.
+Its table block closes only the table reads of the job that reads ahead of
+it, also when that job has failed and still issues its pages.
 
 RAM read data
 -------------
@@ -114,7 +114,8 @@ Unit testbenches
      - legal and illegal burst sequences across jobs: a block table one job
        ahead, before the oldest job's last block table, two jobs ahead and
        behind a descriptor error, a later job's query, a shared block table,
-       and a failed job that reads after a later job
+       a failed job that reads after a later job, and a failed job that reads
+       its pages after the table block of the job behind a descriptor error
 
 Top-level tests
 ---------------
@@ -137,6 +138,21 @@ Top-level tests
    * - ``top-errors``
      - read errors on table, query and key bursts with the next job queued,
        write error, descriptor errors, full queue
+   * - ``top-error_points``
+     - SLVERR and DECERR on the first, a middle and the last burst of every
+       read kind (table, query, key, value, partial header and body), on one
+       beat of it, each failed job followed by a clean job of its shape; the
+       next job's table read-ahead failed while a long job runs, also behind
+       a descriptor error; a running job failed after the next job's table
+       read-ahead; page sizes changing after a failure; a merge behind a
+       failed partial job; NaN flags of failed jobs; write errors on the
+       first and last response of every output kind under slow write
+       responses; interrupt bits, enables and completion timing; counters;
+       two queues of 14 jobs with failures back to back on busy ports
+   * - ``top-error_soak``
+     - two seeds of 40 random jobs per copy on busy ports, a third of them
+       failed by a read fault at a random burst and beat, some by a write
+       fault or a bad descriptor; ``+SOAK_JOBS=N`` sets the length
    * - ``top-reset``
      - one copy reset in mid-traffic while the other runs, APB access in
        the first cycle after reset

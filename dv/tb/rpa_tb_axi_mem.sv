@@ -57,6 +57,7 @@ module rpa_tb_axi_mem
     int     sent;
     int     job;
     int     resp;
+    int     error_beat;  // -1 when every beat carries resp
     longint ready_at;
   } read_burst_t;
 
@@ -106,7 +107,8 @@ module rpa_tb_axi_mem
         tb_error($sformatf(
                  "port %0d: unexpected read burst 0x%010h x%0d id %0d", Port, araddr, beats, arid));
       reads.push_back('{order: next_order, id: int'(arid), addr: longint'(araddr), beats: beats,
-                      sent: 0, job: job, resp: resp, ready_at: cycle + cfg.read_latency});
+                      sent: 0, job: job, resp: resp, error_beat: tb_port_ar_error_beat(Port),
+                      ready_at: cycle + cfg.read_latency});
       next_order++;
       if (reads.size() > MaxReadBursts)
         tb_error($sformatf("port %0d: %0d read bursts outstanding", Port, reads.size()));
@@ -156,7 +158,7 @@ module rpa_tb_axi_mem
       rvalid <= 1'b1;
       rid <= IdWidth'(burst.id);
       rdata <= data;
-      rresp <= 2'(burst.resp);
+      rresp <= burst.error_beat < 0 || burst.sent == burst.error_beat ? 2'(burst.resp) : 2'b00;
       rlast <= burst.sent == burst.beats - 1;
       shown_order = burst.order;
       if (!cfg.interleave) locked_order = burst.order;

@@ -16,8 +16,10 @@ class rpa_tb_job;
   int read_inject_index;
   int read_inject_resp;
   bit read_inject_later;
+  int read_inject_beat = -1;  // the one failing beat, -1 for every beat of the burst
   int write_inject_index = -1;
   int write_inject_resp;
+  bit write_inject_last;  // fail the write burst that ends the output
 
   function new(string name);
     this.name = name;

@@ -95,11 +95,14 @@ struct Job {
   int read_inject_index = 0;
   int read_inject_resp = 0;
   bool read_inject_later = false;  // fail every burst after the first one too
+  int read_inject_beat = -1;         // the one failing beat of the error burst, -1 for all
   int read_inject_outstanding = -1;  // port bursts in flight when the error burst was taken
+  int read_inject_owed_ahead = -1;   // bursts that earlier jobs still owed then
   bool read_failed = false;
 
   int write_inject_index = -1;
   int write_inject_resp = 0;
+  bool write_inject_last = false;  // fail the burst that ends the output
   bool write_failed = false;
   int write_bursts = 0;
   int write_acked = 0;
@@ -115,6 +118,7 @@ struct Job {
 std::map<int, Job> jobs;
 std::array<std::deque<int>, NumPorts> port_jobs;
 std::array<int, NumPorts> port_outstanding{};
+std::array<int, NumPorts> port_error_beat{-1, -1};  // of the last accepted AR
 int next_job_id = 1;
 
 bool in_region(uint64_t addr, uint64_t base, uint64_t len) {
@@ -338,10 +342,23 @@ extern "C" void tb_job_inject_read(int id, int category, int index, int resp, in
   job->read_inject_later = later != 0;
 }
 
+// Only one beat of the error burst answers with the error, the others OKAY.
+extern "C" void tb_job_inject_read_beat(int id, int beat) {
+  Job *job = find_job(id);
+  if (job != nullptr) job->read_inject_beat = beat;
+}
+
 extern "C" void tb_job_inject_write(int id, int index, int resp) {
   Job *job = find_job(id);
   if (job == nullptr) return;
   job->write_inject_index = index;
+  job->write_inject_resp = resp;
+}
+
+extern "C" void tb_job_inject_write_last(int id, int resp) {
+  Job *job = find_job(id);
+  if (job == nullptr) return;
+  job->write_inject_last = true;
   job->write_inject_resp = resp;
 }
 
@@ -356,6 +373,12 @@ extern "C" long long tb_job_burst_addr(int id, int category, int index) {
   return static_cast<long long>(job->bursts[job->by_category[category][index]].addr);
 }
 
+extern "C" int tb_job_burst_beats(int id, int category, int index) {
+  Job *job = find_job(id);
+  if (job == nullptr || index >= static_cast<int>(job->by_category[category].size())) return 0;
+  return static_cast<int>(job->bursts[job->by_category[category][index]].beats);
+}
+
 extern "C" int tb_job_beats_expected(int id) {
   Job *job = find_job(id);
   return job == nullptr ? -1 : job->beats_expected;
@@ -364,6 +387,16 @@ extern "C" int tb_job_beats_expected(int id) {
 extern "C" int tb_job_inject_outstanding(int id) {
   Job *job = find_job(id);
   return job == nullptr ? -1 : job->read_inject_outstanding;
+}
+
+extern "C" int tb_job_reads_issued(int id) {
+  Job *job = find_job(id);
+  return job == nullptr ? -1 : job->reads_issued;
+}
+
+extern "C" int tb_job_inject_owed_ahead(int id) {
+  Job *job = find_job(id);
+  return job == nullptr ? -1 : job->read_inject_owed_ahead;
 }
 
 // refused doorbell
@@ -394,6 +427,7 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
   const std::deque<int> &queue = port_jobs[port];
   *job_id = 0;
   *resp = 0;
+  port_error_beat[port] = -1;
 
   int oldest = -1;  // position of the oldest job that still owes reads
   int closed = -1;  // position of the first closed job that expects this burst
@@ -442,10 +476,13 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
     }
 
     // Earlier jobs may not read again, except the non-table reads of the job
-    // right ahead of a table block.
+    // that reads right ahead of a table block. That job may have failed, so it
+    // is not always the oldest.
+    int previous_reader = position - 1;
+    while (previous_reader >= 0 && jobs[queue[previous_reader]].bursts.empty()) --previous_reader;
     for (int earlier = 0; earlier < position; ++earlier) {
       Job &passed = jobs[queue[earlier]];
-      if (table_ahead ? earlier == oldest : (c == CatTable && earlier == position - 1))
+      if (table_ahead ? earlier == oldest : (c == CatTable && earlier == previous_reader))
         passed.tables_closed = true;
       else
         passed.reads_closed = true;
@@ -460,8 +497,16 @@ extern "C" int tb_port_ar(int port, long long addr_arg, int beats, int *job_id, 
     if (job.read_failed && job.read_inject_later) *resp = job.read_inject_resp;
     if (c == job.read_inject_category && e.index == job.read_inject_index) {
       *resp = job.read_inject_resp;
+      port_error_beat[port] = job.read_inject_beat < static_cast<int>(e.beats) ? job.read_inject_beat : -1;
       job.read_failed = true;
       job.read_inject_outstanding = port_outstanding[port] - 1;
+      job.read_inject_owed_ahead = 0;
+      for (int earlier = 0; earlier < position; ++earlier) {
+        const Job &ahead = jobs[queue[earlier]];
+        if (ahead.read_failed) continue;
+        for (int k = 0; k < NumCategories; ++k)
+          job.read_inject_owed_ahead += static_cast<int>(ahead.by_category[k].size() - ahead.next[k]);
+      }
     }
     return 0;
   }
@@ -503,6 +548,13 @@ extern "C" void tb_port_rdone(int port, int id) {
 
 extern "C" int tb_port_outstanding(int port) { return port_outstanding[port]; }
 
+extern "C" int tb_port_ar_error_beat(int port) { return port_error_beat[port]; }
+
+extern "C" int tb_job_reads_outstanding(int id) {
+  Job *job = find_job(id);
+  return job == nullptr ? -1 : job->outstanding;
+}
+
 extern "C" int tb_port_aw(int port, long long addr_arg, int beats, int *job_id, int *resp) {
   uint64_t addr = static_cast<uint64_t>(addr_arg) & AddrMask;
   uint64_t len = 32ull * static_cast<uint64_t>(beats);
@@ -535,7 +587,8 @@ extern "C" int tb_port_aw(int port, long long addr_arg, int beats, int *job_id, 
       }
       job.write_cursor = offset + len;
       *job_id = id;
-      if (job.write_bursts == job.write_inject_index) {
+      bool ends_output = job.write_inject_last && offset + len == out_len;
+      if (job.write_bursts == job.write_inject_index || ends_output) {
         *resp = job.write_inject_resp;
         job.write_failed = true;
       }

@@ -231,6 +231,23 @@ void after_read_error() {
   expect(offer(first.reads[first.next]), false, name, "failed job's read after the next job's");
 }
 
+// The job behind a descriptor error reads its table block ahead while the
+// failed job in front still issues its pages.
+void table_ahead_behind_failed_job() {
+  const char *name = "table_ahead_behind_failed_job";
+  start(name);
+  TestJob first = make_job(0, 40);
+  TestJob bad = make_job(0, 40, 0, 3);
+  TestJob third = make_job(0, 40);
+  tb_job_inject_read(first.id, CatQuery, 0, RespSlverr, 0);
+  issue(first, name, "first table block");
+  issue(first, name, "query that fails");
+  issue(third, name, "table block of the job behind the descriptor error");
+  issue(first, name, "page read of the failed job after that table block");
+  issue(third, name, "query of the job behind the descriptor error");
+  expect(offer(first.reads[first.next]), false, name, "failed job's read after the later query");
+}
+
 // Rows 2 and 3 share a burst, so the failed piece still lists the burst that
 // the next piece reads.
 void shared_burst_after_read_error() {
@@ -260,6 +277,7 @@ int main() {
   table_ahead_of_table();
   two_ahead();
   behind_descriptor_error();
+  table_ahead_behind_failed_job();
   shared_table();
   after_read_error();
   shared_burst_after_read_error();

@@ -44,9 +44,17 @@ package rpa_tb_pkg;
     input int resp,
     input int later
   );
+  import "DPI-C" function void tb_job_inject_read_beat(
+    input int id,
+    input int beat
+  );
   import "DPI-C" function void tb_job_inject_write(
     input int id,
     input int index,
+    input int resp
+  );
+  import "DPI-C" function void tb_job_inject_write_last(
+    input int id,
     input int resp
   );
   import "DPI-C" function int tb_job_burst_count(
@@ -58,8 +66,16 @@ package rpa_tb_pkg;
     input int category,
     input int index
   );
+  import "DPI-C" function int tb_job_burst_beats(
+    input int id,
+    input int category,
+    input int index
+  );
   import "DPI-C" function int tb_job_beats_expected(input int id);
+  import "DPI-C" function int tb_job_reads_outstanding(input int id);
   import "DPI-C" function int tb_job_inject_outstanding(input int id);
+  import "DPI-C" function int tb_job_inject_owed_ahead(input int id);
+  import "DPI-C" function int tb_job_reads_issued(input int id);
   import "DPI-C" function void tb_job_forget(input int id);
   import "DPI-C" function int tb_job_evaluate(
     input  int id,
@@ -88,6 +104,7 @@ package rpa_tb_pkg;
     input int id
   );
   import "DPI-C" function int tb_port_outstanding(input int port);
+  import "DPI-C" function int tb_port_ar_error_beat(input int port);
   import "DPI-C" function int tb_port_aw(
     input int port,
     input longint addr,

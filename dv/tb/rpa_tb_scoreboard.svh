@@ -47,11 +47,14 @@ class rpa_tb_scoreboard;
     int copy = job.copy;
     bit full = pending[copy].size() == QueueDepth;
     bit slverr;
-    if (job.read_inject_category >= 0)
+    if (job.read_inject_category >= 0) begin
       tb_job_inject_read(job.model_id, job.read_inject_category, job.read_inject_index,
                          job.read_inject_resp, int'(job.read_inject_later));
+      tb_job_inject_read_beat(job.model_id, job.read_inject_beat);
+    end
     if (job.write_inject_index >= 0)
       tb_job_inject_write(job.model_id, job.write_inject_index, job.write_inject_resp);
+    if (job.write_inject_last) tb_job_inject_write_last(job.model_id, job.write_inject_resp);
     apb[copy].write(AddrDoorbell, $urandom, slverr);
     job.doorbell_cycle = cycle_count;
     if (full || slverr) begin

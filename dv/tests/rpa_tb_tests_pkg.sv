@@ -107,6 +107,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_gate.svh"
   `include "rpa_test_modes.svh"
   `include "rpa_test_error_points.svh"
+  `include "rpa_test_error_soak.svh"
   `include "rpa_test_bus_edges.svh"
   `include "rpa_test_numerics_extremes.svh"
 
@@ -126,6 +127,7 @@ package rpa_tb_tests_pkg;
     rpa_test_gate gate;
     rpa_test_modes modes;
     rpa_test_error_points error_points;
+    rpa_test_error_soak error_soak;
     rpa_test_bus_edges bus_edges;
     rpa_test_numerics_extremes numerics_extremes;
     case (name)
@@ -188,6 +190,10 @@ package rpa_tb_tests_pkg;
       "error_points": begin
         error_points = new(env);
         return error_points;
+      end
+      "error_soak": begin
+        error_soak = new(env);
+        return error_soak;
       end
       "bus_edges": begin
         bus_edges = new(env);
