@@ -147,8 +147,10 @@ Top-level tests
        read-ahead; page sizes changing after a failure; a merge behind a
        failed partial job; NaN flags of failed jobs; write errors on the
        first and last response of every output kind under slow write
-       responses; interrupt bits, enables and completion timing; counters;
-       two queues of 14 jobs with failures back to back on busy ports
+       responses; interrupt bits, enables, completion timing and a set
+       against back-to-back clears; counters; two queues of 14 jobs with
+       failures back to back on busy ports. ``+ERROR_SWEEP`` puts both
+       responses on every beat position of every chosen burst
    * - ``top-error_soak``
      - two seeds of 40 random jobs per copy on busy ports, a third of them
        failed by a read fault at a random burst and beat, some by a write

@@ -701,6 +701,48 @@ class rpa_test_error_points extends rpa_error_point_base;
     phase_end(0, "NaN flags");
   endtask
 
+  // SET AND CLEAR IN ONE CYCLE
+  // IRQ_STATUS is cleared back to back while the job completes. A set that
+  // meets a clear must win, so irq must be seen high at least once. Whether
+  // the two meet depends on the APB phase, so the rounds vary the job.
+  task automatic irq_race(int round);
+    rpa_tb_apb_driver apb = env.apb[0];
+    bit failing = round % 2 == 1;
+    bit [31:0] status_bit = failing ? 32'h2 : 32'h1;
+    rpa_tb_job job = builder.attention($sformatf("irq_race_%0d", round), 0, OpNorm, Fp8, 64, 2,
+                                       0, 20 + round);
+    bit seen = 1'b0;
+    bit stop = 1'b0;
+    job.regs[REG_CFG][24] = 1'b1;
+    board.prepare(job);
+    if (failing) place_read_error(job, KindValue, AtFirst, AtFirst, RespSlverr);
+    apb.write_ok(AddrIrqEnable, status_bit);
+    ring(job);
+    fork
+      while (!stop) apb.write_ok(AddrIrqStatus, status_bit);
+      begin
+        longint start = cycle_count;
+        while (!seen && cycle_count - start < 20_000) begin
+          apb.cycles(1);
+          seen = apb.vif.irq === 1'b1;
+        end
+        stop = 1'b1;
+      end
+    join
+    if (!seen)
+      tb_error($sformatf("%s: irq never rose while IRQ_STATUS was cleared back to back",
+                         job.describe()));
+    board.drain(0);
+    clear_irq(0);
+  endtask
+
+  task automatic irq_races();
+    phase_begin(0);
+    for (int round = 0; round < 8; round++) irq_race(round);
+    env.apb[0].write_ok(AddrIrqEnable, 32'h3);
+    phase_end(0, "interrupt races");
+  endtask
+
   task run();
     watchdog_cycles = 1_500_000;
     power_on();
@@ -713,6 +755,7 @@ class rpa_test_error_points extends rpa_error_point_base;
     nan_flags();
     write_points();
     irq_enables();
+    irq_races();
     mixed_queues();
     finish_checks(count);
   endtask

@@ -18,8 +18,10 @@ class rpa_test_error_soak extends rpa_error_point_base;
     int unsigned first = chance(20) ? rand_range(900, 1100) : rand_range(0, 60);
     int unsigned tokens = rand_range(1, 110);
     int unsigned window = chance(20) ? first + rand_range(0, tokens) : 0;
-    rpa_tb_job job = builder.attention(name, copy, op, fmt, head_dim, heads, first, first + tokens,
-                                       window);
+    rpa_tb_job job;
+    builder.duplicate_page = chance(20);
+    job = builder.attention(name, copy, op, fmt, head_dim, heads, first, first + tokens, window);
+    builder.duplicate_page = 1'b0;
     job.dump_json = op == OpNorm;
     return job;
   endfunction
@@ -93,6 +95,7 @@ class rpa_test_error_soak extends rpa_error_point_base;
 
   task run();
     int jobs = 40;
+    int depth;
     void'($value$plusargs("SOAK_JOBS=%d", jobs));
     watchdog_cycles = 200_000 + 12_000 * longint'(jobs);
     board.job_timeout = 200_000;
@@ -103,10 +106,12 @@ class rpa_test_error_soak extends rpa_error_point_base;
       phase_begin(copy);
     end
 
-    // keep about ten jobs queued on each copy
+    // keep 6 to 16 jobs queued on each copy
+    depth = rand_range(6, QueueDepth);
+    tb_note($sformatf("queue depth %0d", depth));
     for (int index = 0; index < jobs; index++)
       for (int copy = 0; copy < NumCopies; copy++) begin
-        while (board.pending[copy].size() >= 10) board.complete_oldest(copy);
+        while (board.pending[copy].size() >= depth) board.complete_oldest(copy);
         submit_random(copy, index);
       end
     fork
