@@ -1,6 +1,3 @@
-// Random jobs on both copies with busy ports, a third of them failed by a
-// read fault at a random burst and beat, some by a write fault or a bad
-// descriptor. +SOAK_JOBS=N sets the jobs per copy.
 class rpa_test_error_soak extends rpa_error_point_base;
   rpa_tb_job soak_jobs[$];
   int expected_error[$];
@@ -94,7 +91,7 @@ class rpa_test_error_soak extends rpa_error_point_base;
   endtask
 
   task run();
-    int jobs = 40;
+    int jobs = 40;  // per copy, +SOAK_JOBS=N for a longer run
     int depth;
     void'($value$plusargs("SOAK_JOBS=%d", jobs));
     watchdog_cycles = 200_000 + 12_000 * longint'(jobs);
