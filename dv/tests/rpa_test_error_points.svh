@@ -744,7 +744,8 @@ class rpa_test_error_points extends rpa_error_point_base;
   endtask
 
   task run();
-    watchdog_cycles = 1_500_000;
+    watchdog_cycles = $test$plusargs("ERROR_SWEEP") ? 400_000 : 160_000;
+    board.job_timeout = 40_000;
     power_on();
     env.quiet_port(0);
     env.quiet_port(1);

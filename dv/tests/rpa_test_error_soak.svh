@@ -94,8 +94,8 @@ class rpa_test_error_soak extends rpa_error_point_base;
     int jobs = 40;  // per copy, +SOAK_JOBS=N for a longer run
     int depth;
     void'($value$plusargs("SOAK_JOBS=%d", jobs));
-    watchdog_cycles = 200_000 + 12_000 * longint'(jobs);
-    board.job_timeout = 200_000;
+    watchdog_cycles = 40_000 + 2_000 * longint'(jobs);
+    board.job_timeout = 40_000;
     power_on();
     for (int copy = 0; copy < NumCopies; copy++) begin
       env.busy_port(copy);
