@@ -8,7 +8,6 @@ interface rpa_tb_port_cfg_if;
   bit     interleave = 0;  // switch ID between beats of one burst
   bit     hold_reads = 0;  // keep arready low
   bit     hold_responses = 0;  // keep rvalid low once the shown beat is taken
-  int     resp_beat = -1;  // only this beat of a failing burst carries the error, -1 for all
 
   // WRITE CHANNELS
   int     aw_ready_pct = 100;

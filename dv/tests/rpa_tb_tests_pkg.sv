@@ -107,6 +107,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_gate.svh"
   `include "rpa_test_modes.svh"
   `include "rpa_test_error_points.svh"
+  `include "rpa_test_error_soak.svh"
   `include "rpa_test_bus_edges.svh"
   `include "rpa_test_numerics_extremes.svh"
 
@@ -127,6 +128,7 @@ package rpa_tb_tests_pkg;
     rpa_test_modes modes;
     rpa_test_modes_pairs modes_pairs;
     rpa_test_error_points error_points;
+    rpa_test_error_soak error_soak;
     rpa_test_bus_edges bus_edges;
     rpa_test_numerics_extremes numerics_extremes;
     case (name)
@@ -193,6 +195,10 @@ package rpa_tb_tests_pkg;
       "error_points": begin
         error_points = new(env);
         return error_points;
+      end
+      "error_soak": begin
+        error_soak = new(env);
+        return error_soak;
       end
       "bus_edges": begin
         bus_edges = new(env);

@@ -172,9 +172,9 @@ class rpa_test_bus_edges extends rpa_tb_test;
         if (writes_open(jobs[i]))
           tb_error($sformatf("%s: %s reads done before its last write response", what,
                              jobs[i].describe()));
-        if (tb_job_outstanding(jobs[i].model_id) != 0)
+        if (tb_job_reads_outstanding(jobs[i].model_id) != 0)
           tb_error($sformatf("%s: %s reads done with %0d of its read bursts outstanding", what,
-                             jobs[i].describe(), tb_job_outstanding(jobs[i].model_id)));
+                             jobs[i].describe(), tb_job_reads_outstanding(jobs[i].model_id)));
       end
       apb.cycles(8);
     end
@@ -374,7 +374,6 @@ class rpa_test_bus_edges extends rpa_tb_test;
     rpa_tb_job watched[$];
     int bursts;
     env.busy_port(0);
-    env.port[0].resp_beat = beat;
     board.prepare(job);
     bursts = tb_job_burst_count(job.model_id, category);
     job.read_inject_category = category;
@@ -382,6 +381,9 @@ class rpa_test_bus_edges extends rpa_tb_test;
     if (category == CatKv)
       while (job.read_inject_index < bursts - 1 && !key_burst(job, job.read_inject_index))
         job.read_inject_index++;
+    job.read_inject_beat = beat;
+    if (beat >= tb_job_burst_beats(job.model_id, category, job.read_inject_index))
+      job.read_inject_beat = tb_job_burst_beats(job.model_id, category, job.read_inject_index) - 1;
     job.read_inject_resp = chance(50) ? RespSlverr : RespDecerr;
     board.ring(job);
     next.dump_json = 1'b1;
@@ -403,7 +405,6 @@ class rpa_test_bus_edges extends rpa_tb_test;
                                                     50), CatQuery, 3, 7);
     beat_error("last_beat_record", record_merge("last_beat_record", 0, 128, 4, 5), CatPartial, 7,
                7);
-    env.port[0].resp_beat = -1;
   endtask
 
   // A write error while every write response is slow. Every burst is still
