@@ -106,9 +106,12 @@ Ports
 APB accesses complete in the second cycle of the access phase or later
 (``s_apb_pready`` may be held low for wait states). Every register is 32 bits.
 Writes with ``s_apb_pstrb`` other than 4'b1111 to a writable register are
-refused with ``s_apb_pslverr`` and change nothing. An access to an address not
-in the register map completes with ``s_apb_pslverr`` set, reads return zero,
-and writes change nothing.
+refused with ``s_apb_pslverr`` and change nothing. A write to a read-only
+register (``ID``, ``QUEUE``, ``REFUSED``, the three counters and
+``JOB_STATUS``) completes without ``s_apb_pslverr``, whatever its strobes,
+and changes nothing. An access to an address not in the register map
+completes with ``s_apb_pslverr`` set, reads return zero, and writes change
+nothing.
 
 Registers
 ---------
@@ -197,7 +200,9 @@ of an attention job that completes without error:
    * - BF16, d = 128
      - 2 n G
 
-Merge jobs and descriptor-error jobs add nothing.
+Merge jobs and descriptor-error jobs add nothing. An attention job with a
+write error adds the same amounts as one without error, because it computes
+its whole output. A job with a read error adds at most these amounts.
 
 Descriptor
 ----------
@@ -260,8 +265,8 @@ needs one register write and a doorbell.
      - ``PART_STRIDE``
      - bytes between partial records of a merge
 
-Bits above a field's width read back as zero. The high address registers
-hold bits [39:32] in bits [7:0].
+Bits above a field's width read back as zero and have no effect on the job.
+The high address registers hold bits [39:32] in bits [7:0].
 
 A descriptor that breaks any check below completes with a descriptor error
 and touches no memory:
@@ -331,6 +336,9 @@ write is refused with ``s_apb_pslverr`` and changes nothing.
      - a write of the job returned SLVERR or DECERR; every write burst of the
        job is still issued
 
+SLVERR or DECERR on any R beat of a job gives the read error, whatever the
+other beats of that burst return.
+
 Jobs complete in queue order, each one only after the jobs ahead of it. A
 descriptor-error job completes when it reaches the compute side, without
 waiting for anything else. A job with a read error completes only after every
@@ -338,7 +346,8 @@ read burst that was issued for it has returned its last beat, so no response
 of that job can reach a later job. A job without a read error completes only
 after the write response of its last write burst. The NaN flag is set when
 any element of the job's output, or any m, l or body element of its partial
-record, is a NaN.
+record, is a NaN. A job with a descriptor or read error writes no output,
+so its NaN flag is clear.
 
 Interrupt
 ---------

@@ -57,6 +57,7 @@ module rpa_tb_axi_mem
     int     sent;
     int     job;
     int     resp;
+    int     error_beat;  // -1 when every beat carries resp
     longint ready_at;
   } read_burst_t;
 
@@ -106,7 +107,8 @@ module rpa_tb_axi_mem
         tb_error($sformatf(
                  "port %0d: unexpected read burst 0x%010h x%0d id %0d", Port, araddr, beats, arid));
       reads.push_back('{order: next_order, id: int'(arid), addr: longint'(araddr), beats: beats,
-                      sent: 0, job: job, resp: resp, ready_at: cycle + cfg.read_latency});
+                      sent: 0, job: job, resp: resp, error_beat: tb_port_ar_error_beat(Port),
+                      ready_at: cycle + cfg.read_latency});
       next_order++;
       if (reads.size() > MaxReadBursts)
         tb_error($sformatf("port %0d: %0d read bursts outstanding", Port, reads.size()));
@@ -134,6 +136,7 @@ module rpa_tb_axi_mem
     if (shown_order >= 0) return;
 
     rvalid <= 1'b0;
+    if (cfg.hold_responses) return;
     if (chance(cfg.r_gap_pct)) return;
     if (!cfg.interleave && locked_order >= 0) pick = find_read(locked_order);
     else begin
@@ -156,7 +159,7 @@ module rpa_tb_axi_mem
       rvalid <= 1'b1;
       rid <= IdWidth'(burst.id);
       rdata <= data;
-      rresp <= 2'(burst.resp);
+      rresp <= burst.error_beat < 0 || burst.sent == burst.error_beat ? 2'(burst.resp) : 2'b00;
       rlast <= burst.sent == burst.beats - 1;
       shown_order = burst.order;
       if (!cfg.interleave) locked_order = burst.order;
@@ -175,6 +178,8 @@ module rpa_tb_axi_mem
                        job: job, resp: resp});
       writes_open++;
       cfg.aw_bursts++;
+      cfg.writes_outstanding = writes_open;
+      if (writes_open > cfg.max_writes_outstanding) cfg.max_writes_outstanding = writes_open;
       if (writes_open > MaxWriteBursts)
         tb_error($sformatf("port %0d: %0d write bursts outstanding", Port, writes_open));
     end
@@ -187,7 +192,11 @@ module rpa_tb_axi_mem
   task automatic take_write_beat();
     if (wvalid && writes.size() == 0 && !awvalid)
       tb_error($sformatf("port %0d: wvalid ahead of its AW", Port));
-    if (wvalid && wready) early_beats.push_back('{data: wdata, last: wlast});
+    if (wvalid && wready) begin
+      early_beats.push_back('{data: wdata, last: wlast});
+      cfg.w_beats++;
+      cfg.w_in_burst = !wlast;
+    end
     while (early_beats.size() > 0 && writes.size() > 0) begin
       write_burst_t burst = writes[0];
       write_beat_t beat = early_beats.pop_front();
@@ -216,6 +225,7 @@ module rpa_tb_axi_mem
       tb_port_bresp(Port, responses[0].job);
       void'(responses.pop_front());
       writes_open--;
+      cfg.writes_outstanding = writes_open;
     end
     if (responses.size() > 0 && cycle >= responses[0].due) begin
       bvalid <= 1'b1;
@@ -237,6 +247,8 @@ module rpa_tb_axi_mem
       shown_order  = -1;
       locked_order = -1;
       writes_open  = 0;
+      cfg.writes_outstanding = 0;
+      cfg.w_in_burst = 1'b0;
       arready <= 1'b0;
       rvalid  <= 1'b0;
       awready <= 1'b0;
