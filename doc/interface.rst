@@ -24,8 +24,23 @@ the block to its reset value. While ``rst_n`` is low:
   ``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` are low;
 - no transfer is accepted on any port.
 
+These seven outputs are gated with ``rst_n`` itself, so they are low in every
+cycle in which ``rst_n`` is low, starting with the first such cycle and not
+waiting for a clock edge. ``s_apb_pslverr`` and ``s_apb_prdata`` are
+registers and are zero from the first rising edge at which ``rst_n`` is
+low.
+
 An APB access that starts in the first cycle after ``rst_n`` rises completes
-normally.
+normally. An access that is in progress when ``rst_n`` falls does not
+complete while ``rst_n`` is low, and reset undoes whatever it changed. In
+particular, a ``DOORBELL`` write whose first access-phase cycle has ``rst_n``
+low pushes nothing, and ``QUEUE`` reads zero after reset. If
+``s_apb_psel`` and ``s_apb_penable`` are still high in the first cycle after
+``rst_n`` rises, that cycle is taken as the first cycle of a new access
+phase. The access is then carried out on the reset register values and
+completes in the next cycle. A ``DOORBELL`` held across reset in this way
+queues the all-zero staged descriptor, which completes with a descriptor
+error.
 
 The engine is a reset AXI master. Bursts that were outstanding when reset
 began are forgotten, so the interconnect port of the copy must be reset with
@@ -103,8 +118,14 @@ Ports
      - 1
      - level interrupt, see interrupt registers
 
-APB accesses complete in the second cycle of the access phase or later
-(``s_apb_pready`` may be held low for wait states). Every register is 32 bits.
+Every APB access, read or write, has exactly one wait state.
+``s_apb_pready`` is low in the first cycle of the access phase and high in the
+second, together with ``s_apb_prdata`` and ``s_apb_pslverr``, and it is high
+in no other cycle. No access completes without a wait state, and none takes
+longer. A read returns the value that the register holds in the first cycle
+of the access phase, and a write takes effect at the clock edge that ends
+that cycle. Below, the cycle of a write means this first access-phase
+cycle. Every register is 32 bits.
 Writes with ``s_apb_pstrb`` other than 4'b1111 to a writable register are
 refused with ``s_apb_pslverr`` and change nothing. A write to a read-only
 register (``ID``, ``QUEUE``, ``REFUSED``, the three counters and
@@ -178,8 +199,19 @@ Registers
      - entry i = 0 to 15: [1:0] state, [5:4] error code, [8] NaN seen
 
 Reads of a write-only register return zero. Counters are 32 bits and wrap.
-A job is dispatched when the read side takes it, and it stays counted in
-``CNT_CYCLES`` until it is done.
+A write to ``CNT_CLEAR`` with bit 0 set has priority over the events of its
+own cycle. An R beat, score event or busy cycle in the cycle of the write is
+lost, and counting resumes in the next cycle, the one in which
+``s_apb_pready`` is high.
+
+A job is dispatched when the read side takes it. ``CNT_CYCLES`` counts a job
+from the cycle after it is dispatched up to and including the cycle that
+ends with the edge at which its ``JOB_STATUS`` state changes to done. A
+cycle in which several jobs are counted adds one. Dispatch is not seen at
+the ports, but it takes place no earlier than the third cycle after the
+cycle of the job's ``DOORBELL`` write and before the job's first read other
+than a block-table read is requested on the AR channel. Descriptor-error
+jobs are never dispatched and are not counted.
 
 The score array takes one head of one attended key row a cycle (two heads at
 FP8 with d = 64, half a row at BF16 with d = 128). ``CNT_SCORE`` therefore
@@ -354,8 +386,12 @@ Interrupt
 
 When a job with its interrupt-enable bit completes, ``IRQ_STATUS`` bit 0 (no
 error) or bit 1 (any error) is set. Writing 1 to a bit clears it. If a set and
-a clear meet in one cycle, the bit stays set. ``irq`` is high while
-``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+a clear meet in one cycle, the bit stays set. The bit is set at the same
+clock edge at which the job's ``JOB_STATUS`` state changes to done.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, with no
+register in between. When a completion and an ``IRQ_ENABLE`` write fall in
+one cycle, both registers take their new values at the same edge, and
+``irq`` follows the new values from the next cycle.
 
 Job semantics
 -------------
@@ -409,7 +445,8 @@ AXI reads
 
 Every read burst is INCR with ``arsize`` 5 (32 bytes), ``arlen`` 0 to 7,
 ``arcache`` 4'b0011 and ``arprot`` 3'b000. A burst never crosses a 256-byte
-boundary. ``m_axi_rready`` is high in every cycle outside reset. Bursts use
+boundary. ``m_axi_rready`` is high in every cycle in which ``rst_n`` is high,
+the first cycle after reset included. Bursts use
 ``arid`` 0 to 7 and up to 32 bursts are outstanding. Responses to different
 IDs may return in any order and their beats may interleave. The data of each
 beat is used only when its burst has its turn in issue order.
@@ -445,9 +482,16 @@ AXI writes
 
 Every write burst is INCR with ``awid`` 0, ``awsize`` 5, ``awcache``
 4'b0011 and ``awprot`` 3'b000, and never crosses a 256-byte boundary. Every
-write strobe is set. At most 4 write bursts are outstanding. The W beats of a
-burst follow its AW request and are never sent before it. A job writes in
-ascending address order:
+write strobe is set. At most 4 write bursts are outstanding.
+``m_axi_bready`` is high in every cycle in which ``rst_n`` is high.
+
+The W beats of a burst are sent only after the AW handshake of that burst.
+``m_axi_wvalid`` is never high for a beat of a burst in or before the cycle
+in which ``m_axi_awvalid`` and ``m_axi_awready`` are both high for it.
+Because the engine waits for ``m_axi_awready``, the interconnect must not
+wait for ``m_axi_wvalid`` before it asserts ``m_axi_awready``.
+
+A job writes in ascending address order:
 
 - normalized output: the ``2 G d`` bytes from ``OUT_ADDR``;
 - partial output: the 256-byte header, then the ``4 G d`` body bytes.
