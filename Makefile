@@ -42,9 +42,36 @@ lint:
 	$(SLANG) -q -DRPA_MACROS -F $(RTL_F) -F $(MACRO_F) syn/units/rpa_value_acc_syn.sv --top rpa_value_acc_syn
 
 # ELABORATION
-elab:
+elab: elab-lanes
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# ILLEGAL LANE COUNT
+# Both array units must refuse a lane count they cannot build, in every tool.
+# A run counts only if the tool fails and its log holds the unit's own lane
+# message. Verilator is run with the warning flags of the simulation builds,
+# under which only the fatal guard can stop it.
+LANE_UNITS    := rpa_score_unit rpa_value_acc
+LANES_ILLEGAL := 48
+LANES_DIR     := $(BUILD)/elab/lanes
+
+define lanes_refused
+	! $(1) >$(2) 2>&1
+	grep -q "Lanes = $(LANES_ILLEGAL)," $(2) || { echo "$(2): no lane message"; exit 1; }
+
+endef
+
+.PHONY: elab-lanes
+elab-lanes:
+	mkdir -p $(LANES_DIR)
+	$(foreach unit,$(LANE_UNITS), \
+	  $(call lanes_refused,$(VERILATOR) --lint-only -Wno-fatal -Werror-USERFATAL $(LINT_VLT) \
+	    syn/units/lint.vlt -F $(RTL_F) syn/units/$(unit)_syn.sv --top-module $(unit)_syn \
+	    -GLanes=$(LANES_ILLEGAL),$(LANES_DIR)/$(unit)_verilator.log) \
+	  $(call lanes_refused,$(SLANG) -q -F $(RTL_F) syn/units/$(unit)_syn.sv --top $(unit)_syn \
+	    -G Lanes=$(LANES_ILLEGAL),$(LANES_DIR)/$(unit)_slang.log) \
+	  $(call lanes_refused,$(YOSYS) -p 'read_slang -F $(RTL_F) syn/units/$(unit)_syn.sv \
+	    --top $(unit)_syn -G Lanes=$(LANES_ILLEGAL)',$(LANES_DIR)/$(unit)_yosys.log))
 
 # TESTS
 FORMAL_TESTS :=

@@ -31,16 +31,16 @@ module rpa_value_acc
   localparam int unsigned HazardDepth = Flight;
 
   // LANE COUNT
-  if ((Lanes < 2 * PageTokens) || (Lanes % (2 * PageTokens) != 0)) begin : g_lanes_illegal
-    $error("rpa_value_acc: %0d lanes, a multiple of %0d is needed", Lanes, 2 * PageTokens);
+  if ((Lanes < 2 * PageTokens) || (Lanes % (2 * PageTokens) != 0)) begin : g_lanes
+    $fatal(1, "Lanes = %0d, a multiple of %0d is required", Lanes, 2 * PageTokens);
   end
 
-  if (value_stage.ReadWidth != ReadWidth) begin : g_strip_illegal
-    $error("rpa_value_acc: %0d lanes read a %0d-bit strip", Lanes, ReadWidth);
+  if (value_stage.ReadWidth != ReadWidth) begin : g_strip_width
+    $fatal(1, "Lanes = %0d reads a %0d-bit strip", Lanes, ReadWidth);
   end
 
-  if (acc.RowDataWidth != RowDataWidth) begin : g_row_illegal
-    $error("rpa_value_acc: %0d lanes fill a %0d-bit accumulator row", Lanes, RowDataWidth);
+  if (acc.RowDataWidth != RowDataWidth) begin : g_row_width
+    $fatal(1, "Lanes = %0d fills a %0d-bit accumulator row", Lanes, RowDataWidth);
   end
 
   // JOB
