@@ -275,20 +275,25 @@ elements ``8 e`` to ``8 e + 7`` of head h. Every head of the tile takes the
 strip in turn, one strip read a cycle. The partials of a read come out six
 cycles after it, together with the accumulator row read one cycle earlier,
 through five register stages. The operand registers hold the strip and the
-head's 16 probabilities in token order. The next stage decodes the elements,
-forms the lane products and each lane's exponent key, finds the largest key
-of each element over the 16 tokens and derives from it the pack limit of the
-rounding. A lane takes part in the search only if its token is attended with
-a non-zero probability and its value is finite and non-zero. The NaN and
-infinity flags come from every attended token. The lane registers hold
-product, key and sign, about 4,600 flip-flops. The third stage aligns the
-products to the group maximum and reduces the 16 lanes to a carry-save pair.
+head's 16 probabilities in token order, together with a live bit per token
+(attended, not marked zero, non-zero significand) that is formed as the tile
+is read. The next stage decodes the elements, forms the lane products and
+each lane's exponent key, and finds the largest key of each element over the
+16 tokens, which is the element's group reference. A lane takes part in the
+search only if its token is live and its value is finite and non-zero. The
+NaN and infinity flags come from every attended token. The lane registers
+hold product, key and sign, about 4,600 flip-flops, and four copies of the
+group references, one for each group of four tokens. The third stage aligns
+the products to the group reference, reduces the 16 lanes to a carry-save
+pair and derives the pack limit of the rounding from the reference.
 A BF16 element takes two lanes, one per half of its significand, and the
 halves are aligned apart with no carry between them. The low half is shifted
-four places further than the high half. The fourth stage resolves the pair, joined by the other half's
-pair at BF16, and registers the magnitude with its leading-zero count. The
-fifth rounds the FP32 partial, which meets the old row at the scale_add
-adders. The unit retires the V page item after its last strip read and the
+four places further than the high half, so its group reference is four more.
+The search adds the four to both candidates of its last comparison, which
+leaves a single select behind the maximum. The fourth stage resolves the
+pair, joined by the other half's pair at BF16, and registers the magnitude
+with its leading-zero count. The fifth rounds the FP32 partial, which meets
+the old row at the scale_add adders. The unit retires the V page item after its last strip read and the
 tile after its last use. At the job's markers it waits until every update
 has been written and raises the end event.
 

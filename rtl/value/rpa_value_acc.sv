@@ -24,6 +24,7 @@ module rpa_value_acc
   localparam int unsigned KeyWidth = 9;
   localparam int unsigned ReferenceWidth = KeyWidth + 1;
   localparam int unsigned LimitWidth = 11;
+  localparam int unsigned ReferenceCopies = 4;  // group references, one per four tokens
   localparam int unsigned ProductWidth = ProbSigWidth + 4;
   localparam int unsigned SumWidth = ProductWidth + 13;
   localparam int unsigned LaneDepth = 5;  // issue to the accumulator read
@@ -219,8 +220,7 @@ module rpa_value_acc
   logic [PageTokens-1:0][Bytes-1:0][ProductWidth-1:0] product;
   logic [PageTokens-1:0][Bytes-1:0][KeyWidth-1:0] key;
   logic [PageTokens-1:0][Bytes-1:0] sign;
-  logic [Bytes-1:0][ReferenceWidth-1:0] key_reference;
-  logic [Bytes-1:0][LimitWidth-1:0] limit;
+  logic [ReferenceCopies-1:0][Bytes-1:0][ReferenceWidth-1:0] key_reference;
   logic [Bytes-1:0] nan;
   logic [Bytes-1:0] pos_inf;
   logic [Bytes-1:0] neg_inf;
@@ -249,8 +249,8 @@ module rpa_value_acc
   end
 
   rpa_value_front #(
-      .Lanes     (Lanes),
-      .LimitWidth(LimitWidth)
+      .Lanes          (Lanes),
+      .ReferenceCopies(ReferenceCopies)
   ) u_front (
       .clk          (clk),
       .bf16         (front_bf16),
@@ -260,19 +260,35 @@ module rpa_value_acc
       .key          (key),
       .sign         (sign),
       .key_reference(key_reference),
-      .limit        (limit),
       .nan          (nan),
       .pos_inf      (pos_inf),
       .neg_inf      (neg_inf)
   );
 
+  // PACK LIMITS
+  // A partial is its magnitude times 2^K, with K the group key less 294 for FP8
+  // and less 414 for BF16. The limit K + 163 is the left shift that puts 2^-149
+  // on the kept LSB. It is taken from the registered group reference, which at
+  // BF16 is four more in a low-byte lane, so that lane subtracts four more.
+  localparam int unsigned Fp8LimitBias = 131;
+  localparam int unsigned Bf16LimitBias = 251;
+  localparam int unsigned Bf16LowLimitBias = Bf16LimitBias + 4;
+
+  logic [Bytes-1:0][LimitWidth-1:0] limit_d;
   logic [Bytes-1:0][LimitWidth-1:0] limit_q;
   logic [Bytes-1:0] nan_q;
   logic [Bytes-1:0] pos_inf_q;
   logic [Bytes-1:0] neg_inf_q;
 
+  for (genvar lane = 0; lane < Bytes; lane++) begin : g_limit
+    localparam int unsigned Bf16Bias = (lane % 2 == 0) ? Bf16LowLimitBias : Bf16LimitBias;
+
+    assign limit_d[lane] = LimitWidth'(key_reference[0][lane])
+        - (round_bf16[lane/2] ? LimitWidth'(Bf16Bias) : LimitWidth'(Fp8LimitBias));
+  end
+
   always_ff @(posedge clk) begin
-    limit_q   <= limit;
+    limit_q   <= limit_d;
     nan_q     <= nan;
     pos_inf_q <= pos_inf;
     neg_inf_q <= neg_inf;
@@ -287,6 +303,7 @@ module rpa_value_acc
     logic [1:0][PageTokens-1:0][ProductWidth-1:0] pair_product;
     logic [1:0][PageTokens-1:0][KeyWidth-1:0] pair_key;
     logic [1:0][PageTokens-1:0] pair_sign;
+    logic [ReferenceCopies-1:0][1:0][ReferenceWidth-1:0] pair_reference;
 
     for (genvar side = 0; side < 2; side++) begin : g_side
       for (genvar token = 0; token < PageTokens; token++) begin : g_token
@@ -294,14 +311,20 @@ module rpa_value_acc
         assign pair_key[side][token] = key[token][2*pair+side];
         assign pair_sign[side][token] = sign[token][2*pair+side];
       end
+
+      for (genvar copy = 0; copy < ReferenceCopies; copy++) begin : g_copy
+        assign pair_reference[copy][side] = key_reference[copy][2*pair+side];
+      end
     end
 
-    rpa_value_align u_align (
+    rpa_value_align #(
+        .ReferenceCopies(ReferenceCopies)
+    ) u_align (
         .clk          (clk),
         .product      (pair_product),
         .key          (pair_key),
         .sign         (pair_sign),
-        .key_reference({key_reference[2*pair+1], key_reference[2*pair]}),
+        .key_reference(pair_reference),
         .sum          ({group_sum[2*pair+1], group_sum[2*pair]}),
         .carry        ({group_carry[2*pair+1], group_carry[2*pair]})
     );

@@ -2,6 +2,7 @@
 module rpa_value_align
   import rpa_pkg::*;
 #(
+    parameter int unsigned ReferenceCopies = 4,
     localparam int unsigned ProductWidth = ProbSigWidth + 4,
     localparam int unsigned KeyWidth = 9,
     localparam int unsigned ReferenceWidth = KeyWidth + 1,
@@ -12,10 +13,10 @@ module rpa_value_align
 ) (
     input logic clk,
 
-    input logic [Sides-1:0][    PageTokens-1:0][ProductWidth-1:0] product,
-    input logic [Sides-1:0][    PageTokens-1:0][    KeyWidth-1:0] key,
-    input logic [Sides-1:0][    PageTokens-1:0]                   sign,
-    input logic [Sides-1:0][ReferenceWidth-1:0]                   key_reference,
+    input logic [          Sides-1:0][PageTokens-1:0][  ProductWidth-1:0] product,
+    input logic [          Sides-1:0][PageTokens-1:0][      KeyWidth-1:0] key,
+    input logic [          Sides-1:0][PageTokens-1:0]                     sign,
+    input logic [ReferenceCopies-1:0][     Sides-1:0][ReferenceWidth-1:0] key_reference,
 
     output logic [Sides-1:0][SumWidth-1:0] sum,
     output logic [Sides-1:0][SumWidth-1:0] carry
@@ -23,6 +24,7 @@ module rpa_value_align
 
   localparam int unsigned Rows = PageTokens + 1;
   localparam int unsigned CountWidth = $clog2(PageTokens + 1);
+  localparam int unsigned TokensPerCopy = PageTokens / ReferenceCopies;
 
   // ALIGNMENT
   // A distance past the 34-bit window saturates, and the shifter then returns zero.
@@ -35,8 +37,8 @@ module rpa_value_align
     for (genvar token = 0; token < PageTokens; token++) begin : g_token
       logic [ReferenceWidth:0] difference;
 
-      assign difference = {1'b0, key_reference[side]} + {1'b0, ~ReferenceWidth'(key[side][token])}
-          + (ReferenceWidth + 1)'(1);
+      assign difference = {1'b0, key_reference[token/TokensPerCopy][side]}
+          + {1'b0, ~ReferenceWidth'(key[side][token])} + (ReferenceWidth + 1)'(1);
 
       assign distance[side][token] = (!difference[ReferenceWidth]
           || (difference[ReferenceWidth-1:DistanceWidth] != '0))

@@ -3,7 +3,7 @@ module rpa_value_front
   import rpa_pkg::*;
 #(
     parameter int unsigned Lanes = NumLanes,
-    parameter int unsigned LimitWidth,
+    parameter int unsigned ReferenceCopies = 4,
     localparam int unsigned Bytes = Lanes / PageTokens,  // FP8 elements of a chunk
     localparam int unsigned Pairs = Bytes / 2,  // BF16 elements of a chunk
     localparam int unsigned ChunkWidth = 8 * Bytes,
@@ -19,34 +19,39 @@ module rpa_value_front
     input prob_t [           PageTokens-1:0] probs,
 
     // LANES AND GROUPS, ONE CYCLE AFTER THE CAPTURE
-    output logic [PageTokens-1:0][         Bytes-1:0][ProductWidth-1:0] product,
-    output logic [PageTokens-1:0][         Bytes-1:0][    KeyWidth-1:0] key,
-    output logic [PageTokens-1:0][         Bytes-1:0]                   sign,
-    output logic [     Bytes-1:0][ReferenceWidth-1:0]                   key_reference,
-    output logic [     Bytes-1:0][    LimitWidth-1:0]                   limit,
-    output logic [     Bytes-1:0]                                       nan,
-    output logic [     Bytes-1:0]                                       pos_inf,
-    output logic [     Bytes-1:0]                                       neg_inf
+    output logic [     PageTokens-1:0][Bytes-1:0][  ProductWidth-1:0] product,
+    output logic [     PageTokens-1:0][Bytes-1:0][      KeyWidth-1:0] key,
+    output logic [     PageTokens-1:0][Bytes-1:0]                     sign,
+    output logic [ReferenceCopies-1:0][Bytes-1:0][ReferenceWidth-1:0] key_reference,
+    output logic [          Bytes-1:0]                                nan,
+    output logic [          Bytes-1:0]                                pos_inf,
+    output logic [          Bytes-1:0]                                neg_inf
 );
 
   localparam int unsigned FieldWidth = 8;
   localparam int unsigned DigitWidth = 2;
   localparam int unsigned MultipleWidth = ProbSigWidth + DigitWidth;
   localparam int unsigned LowByteShift = 4;  // a BF16 low-byte lane sits 4 bits below its pair
-  localparam int unsigned Fp8LimitBias = 131;
-  localparam int unsigned Bf16LimitBias = 251;
 
   // OPERAND REGISTERS
+  // The live flag of each token is formed ahead of the register, which keeps the
+  // zero test of the significand off the path into the lane products.
   logic [PageTokens-1:0][ChunkWidth-1:0] value_q;
   prob_t [PageTokens-1:0] prob_q;
+  logic [PageTokens-1:0] live_d;
+  logic [PageTokens-1:0] live;
+
+  for (genvar token = 0; token < PageTokens; token++) begin : g_live
+    assign live_d[token] = probs[token].attended && !probs[token].zero && (probs[token].sig != '0);
+  end
 
   always_ff @(posedge clk) begin
     value_q <= values;
     prob_q  <= probs;
+    live    <= live_d;
   end
 
   // TOKENS
-  logic [PageTokens-1:0] live;
   logic [PageTokens-1:0] attended;
   logic [PageTokens-1:0] prob_zero;
   logic [PageTokens-1:0] sig_zero;
@@ -61,7 +66,6 @@ module rpa_value_front
     assign attended[token] = prob_q[token].attended;
     assign prob_zero[token] = prob_q[token].zero;
     assign sig_zero[token] = (prob_q[token].sig == '0);
-    assign live[token] = attended[token] && !prob_zero[token] && !sig_zero[token];
     assign nexp_inverse[token] = ~prob_q[token].nexp;
     assign multiple1[token] = MultipleWidth'(prob_q[token].sig);
     assign multiple2[token] = {1'b0, prob_q[token].sig, 1'b0};
@@ -133,7 +137,7 @@ module rpa_value_front
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Bytes-1:0] group_any;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Bytes-1:0][KeyWidth-1:0] group_max;
+  logic [Bytes-1:0][ReferenceWidth-1:0] key_reference_d;
 
   for (genvar token = 0; token < PageTokens; token++) begin : g_key_token
     for (genvar lane = 0; lane < Bytes; lane++) begin : g_key_lane
@@ -146,41 +150,22 @@ module rpa_value_front
     end
   end
 
+  // GROUP REFERENCES
+  // A BF16 low-byte lane holds the low half of the pair product, which sits four
+  // bits below the high half, so its group reference is four more. The search
+  // adds the four to both candidates of its last level.
   for (genvar lane = 0; lane < Bytes; lane++) begin : g_group
     rpa_value_maxexp #(
         .Lanes   (PageTokens),
-        .KeyWidth(KeyWidth)
+        .KeyWidth(KeyWidth),
+        .Offset  (LowByteShift)
     ) u_maxexp (
         .present    (group_present[lane]),
         .key        (group_key[lane]),
+        .offset     ((lane % 2 == 0) && bf16[0][lane/2]),
         .any_present(group_any[lane]),
-        .key_max    (group_max[lane])
+        .key_max    (key_reference_d[lane])
     );
-  end
-
-  // GROUP REFERENCES
-  // A BF16 low-byte lane holds the low half of the pair product, which sits four
-  // bits below the high half, so its group reference is four more.
-  logic [Bytes-1:0][ReferenceWidth-1:0] key_reference_d;
-
-  for (genvar lane = 0; lane < Bytes; lane++) begin : g_reference
-    if (lane % 2 == 0) begin : g_low
-      assign key_reference_d[lane] = {1'b0, group_max[lane]}
-          + (bf16[0][0] ? ReferenceWidth'(LowByteShift) : '0);
-    end else begin : g_high
-      assign key_reference_d[lane] = {1'b0, group_max[lane]};
-    end
-  end
-
-  // PACK LIMITS
-  // A partial is its magnitude times 2^K, with K the group key less 294 for FP8
-  // and less 414 for BF16. The limit K + 163 is the left shift that puts 2^-149
-  // on the kept LSB.
-  logic [Bytes-1:0][LimitWidth-1:0] limit_d;
-
-  for (genvar lane = 0; lane < Bytes; lane++) begin : g_limit
-    assign limit_d[lane] = LimitWidth'(group_max[lane])
-        - (bf16[0][0] ? LimitWidth'(Bf16LimitBias) : LimitWidth'(Fp8LimitBias));
   end
 
   // LANE PRODUCTS
@@ -245,14 +230,20 @@ module rpa_value_front
 
   // LANE REGISTERS
   always_ff @(posedge clk) begin
-    product       <= product_d;
-    key           <= key_d;
-    sign          <= value_sign;
-    key_reference <= key_reference_d;
-    limit         <= limit_d;
-    nan           <= nan_d;
-    pos_inf       <= pos_inf_d;
-    neg_inf       <= neg_inf_d;
+    product <= product_d;
+    key     <= key_d;
+    sign    <= value_sign;
+    nan     <= nan_d;
+    pos_inf <= pos_inf_d;
+    neg_inf <= neg_inf_d;
+  end
+
+  // Every group of tokens in the alignment reads its own copy of the group
+  // references, because one register buffered to the sixteen distances of a group
+  // cost about 0.3 ns there. The copies carry keep, as the flag copies do.
+  for (genvar copy = 0; copy < ReferenceCopies; copy++) begin : g_reference_copy
+    (* keep *)
+    always_ff @(posedge clk) key_reference[copy] <= key_reference_d;
   end
 
 endmodule
