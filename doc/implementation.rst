@@ -299,9 +299,9 @@ their full-width figures are those of ``make synth`` above.
      - +369
    * - ``rpa_value_acc``
      - 32
-     - 49,087
-     - 5,155
-     - -88 (port), +295 (internal)
+     - 49,707
+     - 5,242
+     - -88 (port), +340 (internal)
    * - ``rpa_merge_wb``
      - 
      - 32,245
@@ -647,6 +647,76 @@ The ten worst paths with distinct start and end registers, from the
    * - +466
      - 50
      - softmax running-sum update, operand to result (``rpa_fp32_scale_add.sv``)
+
+The table is from the RTL before the rework of the value accumulator's
+front below, and ``make synth`` has not been run since.
+
+Value accumulator front
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Three paths of the front stayed close to the margin. The pack limit was
+subtracted behind the key search, 53 cells from a format flag copy at 128
+lanes. The live test of each probability significand sat in front of the 21
+``FAx1`` stages of the lane product carry. In the alignment, one group reference register
+drove the 16 distances of its group through two buffers and reached them
+about 0.4 ns after the clock edge. We changed four things, none of which
+moves a result bit or adds a cycle:
+
+- The live bit of each token is formed as the tile is read and registered
+  with the operands.
+- The search adds the BF16 offset of a low-byte lane to both candidates of
+  its last comparison, so the group reference leaves it through one select.
+- The pack limit is formed from the registered group reference in the
+  alignment stage, where it was only delayed before. A BF16 low-byte lane
+  subtracts four more, because its reference carries the offset.
+- The lane registers hold four copies of the group references, one for the
+  distances of every four tokens. The copies carry ``keep``.
+
+``make synth-unit UNIT=rpa_value_acc`` measured the unit before and after, at
+the 32 lanes of the wrapper and at 128 lanes with ``VERILOG_TOP_PARAMS="Lanes
+128"``. Slacks are in ps and depths in cells. The group reference row was
+read with OpenSTA from the netlist of the same run, because the report lists
+only one path per start and end register group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - 32 lanes, before
+     - 32 lanes, after
+     - 128 lanes, before
+     - 128 lanes, after
+   * - operand or format flag copy to the pack limit
+     - +322, 48
+     - removed
+     - +284, 53
+     - removed
+   * - search to the group reference
+     - +336, 46
+     - +439, 45
+     - +305, 42
+     - +472, 47
+   * - lane product
+     - +318, 53
+     - +340, 53
+     - +224, 54
+     - +292, 53
+   * - group reference to an aligned sum
+     - +295, 40
+     - +526, 35
+     - +271, 40
+     - +510, 36
+   * - area, um2
+     - 5,155
+     - 5,242
+     - 17,885
+     - 18,105
+
+The lane product is now the worst path of the front at both sizes. Its 21
+carry stages take about 1.3 ns behind the element decode or the first bits
+of 3P, and a shorter path there needs a faster adder in every lane. The value accumulator has not
+been laid out again, so its layout row and its setup repair margin of 30 ps
+(see Layout) are those of the previous front.
 
 Descriptor path
 ---------------

@@ -76,7 +76,9 @@ make -j4 lint elab test formal coverage mutants
 ```
 
 `lint` runs Verilator `-Wall` and slang on every shipped build, `elab` reads
-the design into Yosys and checks for latches, loops and driver faults, `test`
+the design into Yosys, checks for latches, loops and driver faults, and
+makes sure that Verilator, slang and Yosys refuse the score unit and the
+value accumulator at an illegal lane count (48), `test`
 runs the unit and top-level tests, `formal` the reorder-buffer and
 staging-ring proofs, `coverage` the coverage build and cover points, and
 `mutants` the table of deliberate test bugs. `make synth` (about half an
