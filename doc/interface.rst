@@ -485,11 +485,12 @@ Every write burst is INCR with ``awid`` 0, ``awsize`` 5, ``awcache``
 write strobe is set. At most 4 write bursts are outstanding.
 ``m_axi_bready`` is high in every cycle in which ``rst_n`` is high.
 
-The W beats of a burst are sent only after the AW handshake of that burst.
-``m_axi_wvalid`` is never high for a beat of a burst in or before the cycle
-in which ``m_axi_awvalid`` and ``m_axi_awready`` are both high for it.
-Because the engine waits for ``m_axi_awready``, the interconnect must not
-wait for ``m_axi_wvalid`` before it asserts ``m_axi_awready``.
+The W beats of a burst never wait for its AW handshake. ``m_axi_wvalid``
+rises for the first beat of a burst no earlier than the cycle after the one
+in which ``m_axi_awvalid`` first goes high for that burst, and from then on
+the beats go out as store data and ``m_axi_wready`` allow, whether or not
+``m_axi_awready`` has been seen. A slave may therefore hold
+``m_axi_awready`` low until it sees ``m_axi_wvalid``, or until ``m_axi_wlast``.
 
 A job writes in ascending address order:
 

@@ -133,7 +133,9 @@ module rpa_wb_axi
   // W CHANNEL
   // The beat on the bus is the store read data. While it waits for wready the
   // same slot is read again every cycle, because the store output does not hold.
-  logic [AllowedWidth-1:0] allowed;  // beats of accepted bursts not yet loaded
+  // A burst's beats are allowed from the edge that raises its AW request, not
+  // from its handshake, because a slave may hold awready until it sees wvalid.
+  logic [AllowedWidth-1:0] allowed;  // beats of requested bursts not yet loaded
   logic [SlotWidth:0] available;  // complete beats in the store not yet loaded
   logic [BeatCountWidth-1:0] unsent;
   logic [LenWidth-1:0] block_beat;
@@ -157,7 +159,7 @@ module rpa_wb_axi
       next_slot <= '0;
       w_valid   <= 1'b0;
     end else begin
-      allowed   <= allowed + (aw_fire ? AllowedWidth'(aw_len) + 1'b1 : '0) - AllowedWidth'(load);
+      allowed   <= allowed + (aw_load ? AllowedWidth'(burst_beats) : '0) - AllowedWidth'(load);
       available <= available + (SlotWidth + 1)'(beat_done) - (SlotWidth + 1)'(load);
       if (load) next_slot <= next_slot + 1'b1;
       if (load) begin
