@@ -8,7 +8,9 @@ specification. A second review of the plan added the cases marked S. Later
 changes were reviewed the same way: R for the rebuilt arrays, C for the
 code, A for the area rework, B for the registered link readies, the
 lane-count parameters and the port timing model of the layout, and L for
-the layouts of the last four units and the coverage that followed. The
+the layouts of the last four units and the coverage that followed, H for
+the bug hunt from the specification at the limits, the errors and the mode
+changes, and P for the release cleanups and the layouts that followed. The
 last column names the test or run that covers each case.
 
 .. list-table::
@@ -418,3 +420,89 @@ text, and worked the cases below through them.
        records of a merge; the merged output must match the model and the
        stream must reach its marker.
      - ``unit-writeback``
+   * - H1
+     - The write master raised ``m_axi_wvalid`` only after the AW
+       handshake of the burst. AXI4 forbids a master to wait for
+       ``awready`` before it drives W, and a slave that holds ``awready``
+       until it sees ``wvalid`` or ``wlast`` hangs the engine.
+     - high
+     - A burst's beats are allowed from the edge that raises its AW
+       request. The interface specification gives the rule (AXI writes).
+     - ``top-rules`` with the memory model holding ``awready`` until it
+       sees ``wvalid`` and until it takes ``wlast``
+   * - H2
+     - After a read error, the memory model closed every read of the job
+       one queue place back instead of only the table reads of the job
+       that reads ahead of it, so a legal page burst of a failed job after
+       a later job's read-ahead was reported as an order fault.
+     - low (testbench)
+     - The model closes only the reads that the read-ahead rule names.
+     - ``unit-tb_mem`` (a scenario that fails on the old rule),
+       ``top-error_soak``
+   * - H3
+     - The specification left open the APB wait states, what a reset does
+       to an access in progress and to a DOORBELL in its cycle, which
+       outputs are low from the first reset cycle, whether ``rready`` and
+       ``bready`` are high in the first cycle after reset, which events
+       ``CNT_CLEAR`` loses, the window that ``CNT_CYCLES`` counts, and the
+       order of a completion against an ``IRQ_ENABLE`` write in one cycle.
+     - medium
+     - Each rule is now exact in the interface specification (Clock and
+       reset, Ports, Registers, Interrupts, AXI reads, AXI writes).
+     - ``top-rules``
+   * - H4
+     - A write to a read-only register, descriptor bits above a field's
+       width, a read error on one beat of a burst, the NaN flag and the
+       score count of a failed job, and the reach of the float64 bound
+       with saturated maxima and non-finite scales were not specified.
+     - low
+     - Rules added to the interface specification (Ports, Descriptor,
+       Registers, Job queue and status) and the numerics specification
+       (Accuracy). The RTL already followed them.
+     - ``top-bus_edges``, ``top-modes``, ``top-error_points``,
+       ``top-numerics_extremes``
+   * - P1
+     - The softmax score link and the merge partial link each built the
+       same registered-ready skid buffer by hand around ``rpa_fifo``, and
+       their readiness rule sat in two unit checkers.
+     - low
+     - One module, ``rpa_skid``, with a close input for the softmax's job
+       and marker terms, and its own bound checker. Both units keep their
+       port behaviour cycle for cycle (a formal equivalence run of the old
+       and new logic, not kept in the repository, passed by induction).
+     - ``unit-softmax``, ``unit-writeback``, top-level tests
+   * - P2
+     - The value accumulator's front set the worst path of ``make synth``
+       (+223 ps against the 222 ps margin), from the front's format flag
+       copy to its pack limit register, with the product path at +237 ps.
+     - medium
+     - Live bits formed while the tile is read, the BF16 offset applied
+       before the last key comparison, the pack limit formed one stage
+       later from the registered group reference, and four copies of the
+       group references, one per four tokens. No stage or cycle was added.
+     - ``make synth-unit UNIT=rpa_value_acc`` at 32 and 128 lanes
+   * - P3
+     - The score unit stopped an illegal lane count with ``$fatal`` and
+       the value accumulator with ``$error``.
+     - low
+     - Both use ``$fatal``, and ``make elab`` requires Verilator, slang and
+       Yosys to reject both units at 48 lanes with the unit's own message.
+     - ``make elab``
+   * - P4
+     - The reader's floorplan left row slivers of about 4 um between
+       macros. The one at x = 71.6 to 75.5 um crossed no VSS stripe, so its
+       tap and filler cells floated and the final report skipped its
+       IR-drop analysis.
+     - medium
+     - Tap cell insertion drops row segments narrower than 6 um, one M5
+       stripe pitch and a stripe pair, and the layout summary fails a unit
+       whose final report skipped extraction or an IR-drop analysis.
+     - ``make pnr-rpa_kv_reader``, ``make pnr-report``
+   * - P5
+     - With the new tap rows, the front end's hold repair in clock tree
+       synthesis stopped at the resizer's cap of 20% new buffers, 8.4 ps
+       short at its descriptor outputs.
+     - low
+     - The front end may add up to 40% new buffers in clock tree synthesis
+       and global routing (``syn/hold_buffers.tcl``).
+     - ``make pnr-rpa_cmd_frontend``

@@ -69,6 +69,27 @@ needs every feature and no known data corruption or hang.
        through ``read_slang``, which defines ``SYNTHESIS``, so the proofs
        see a read port that keeps its data while the read enable is low.
        Reliance on held read data is caught by simulation only.
+   * - Some same-cycle meetings are reached by chance
+     - A completion that sets an ``IRQ_STATUS`` bit in the cycle of a W1C
+       clear of that bit, and a clear of the counters in the cycle of an R
+       beat, are placed by timing the APB access against a measured dry
+       run. Where the cycles drift, the random tests meet them only with a
+       high probability per run, and a run does not prove that they met.
+   * - Sign of a zero accumulator is not observable
+     - Every output element passes a multiply in which an exact zero gives
+       +0, so a fault in the sign of a -0 accumulator row would pass every
+       test.
+   * - Two queued jobs writing one output area are not tested
+     - The memory model takes a write burst by address and cannot tell
+       which job wrote it, so jobs whose outputs overlap are never queued
+       together.
+   * - Errors and resets are not combined
+     - The error tests and the reset tests run apart. No test injects a
+       read or write error while a reset of the same copy is pending.
+   * - Score count of a failed job is checked as a bound
+     - The interface specification lets a job ended by a read error add at
+       most the ``CNT_SCORE`` amount of a clean job, and the tests check
+       only that bound, not the exact count.
    * - ``REFUSED`` saturation is tested only at unit level
      - Reaching 2^32 refused doorbells takes too long at the top level, so
        the front-end unit test presets the counter.

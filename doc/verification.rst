@@ -158,6 +158,37 @@ Top-level tests
    * - ``top-reset``
      - one copy reset in mid-traffic while the other runs, APB access in
        the first cycle after reset
+   * - ``top-bus_edges``
+     - R beats interleaved across IDs with gaps, R held 4,000 cycles with
+       32 bursts outstanding, ARREADY low 8,000 cycles, AWREADY, WREADY and
+       B each held back alone, read errors on one beat of a burst with R
+       held; every register read, every read-only register written, 19
+       unmapped addresses and partial strobes on every writable register
+       during a run, back-to-back APB chains, DOORBELL and RETIRE on a full
+       queue; a one-cycle reset with 32 reads held and a W burst cut half
+       way, a reset inside a W burst while the other copy runs, APB chains
+       from the first cycle after reset, then jobs of every kind
+   * - ``top-modes``
+     - two seeds of job streams on both copies that change G, format, d,
+       scales and job kind from job to job, with lengths from 1 to 4,096,
+       empty ranges, windows on the last token, ends on and one past a page
+       boundary, pages shared across jobs and copies and repeated within a
+       job; the queue kept at 15 or 16 with refused doorbells, status,
+       ``QUEUE``, ``REFUSED``, counters and ``IRQ_STATUS`` read during the
+       run; partials merged on the other copy as soon as they are done.
+       ``+MODES_JOBS`` and ``+MODES_ROUNDS`` set the length
+   * - ``top-modes_pairs``
+     - every ordered pair of the 12 modes (job kind, format and d) back to
+       back on both copies, with the queue full and descriptor errors in
+       between
+   * - ``top-numerics_extremes``
+     - NaN and infinity in masked rows of read pages, scores that overflow
+       after scaling, fully masked pages, the saturated running maximum,
+       scales of zero, subnormal, infinite and NaN, all-zero and subnormal
+       queries, E4M3 NaN codes, single-token jobs checked against one
+       rounding alone, merges of 16 records with empty, poisoned and widely
+       spread maxima, splits at tokens that are not a multiple of 16 with
+       their own scatter per piece, and a random sweep (``+SWEEP=N``)
    * - ``top-split_merge``
      - split on two copies, merges of 1 to 16 records on either copy,
        window masking every score
