@@ -77,6 +77,8 @@ module rpa_merge_wb_chk
   localparam int unsigned BoundaryBeats = 8;
 
   logic aw_fire;
+  logic aw_waiting;
+  logic aw_request;
   logic w_fire;
   logic b_fire;
   logic [OpenWidth-1:0] open_bursts;
@@ -202,6 +204,18 @@ module rpa_merge_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> open_bursts != '0);
 
   // W BEATS AGAINST THEIR AW
+  // A burst is counted from the first cycle of its AW request, because its
+  // beats may go out before the handshake.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_waiting <= 1'b0;
+    end else begin
+      aw_waiting <= awvalid && !awready;
+    end
+  end
+
+  assign aw_request = awvalid && !aw_waiting;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       len_head   <= '0;
@@ -209,7 +223,7 @@ module rpa_merge_wb_chk
       len_count  <= '0;
       beat_index <= '0;
     end else begin
-      if (aw_fire) begin
+      if (aw_request) begin
         burst_len[len_tail] <= awlen;
         len_tail <= len_tail + 1'b1;
       end
@@ -221,7 +235,7 @@ module rpa_merge_wb_chk
           beat_index <= beat_index + 1'b1;
         end
       end
-      len_count <= len_count + (TrackWidth + 1)'(aw_fire) - (TrackWidth + 1)'(w_fire && wlast);
+      len_count <= len_count + (TrackWidth + 1)'(aw_request) - (TrackWidth + 1)'(w_fire && wlast);
     end
   end
 

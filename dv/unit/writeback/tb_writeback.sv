@@ -875,6 +875,10 @@ module tb_writeback;
   int total_bursts = 0;
   int burst_base = 0;
   int w_beats_seen = 0;
+  data_t w_data_early[$];  // beats taken ahead of their AW
+  logic w_last_early[$];
+  bit aw_waits_for_w = 1'b0;  // awready held low until wvalid is seen
+  int early_beats = 0;
   int aw_ready_percent = 60;
   int w_ready_percent = 75;
   int b_delay_max = 12;
@@ -883,7 +887,8 @@ module tb_writeback;
   Job current_job;
 
   always @(posedge clk) begin
-    awready <= rst_n && ($urandom_range(0, 99) < aw_ready_percent);
+    awready <= rst_n && ($urandom_range(0, 99) < aw_ready_percent)
+        && (!aw_waits_for_w || wvalid || w_data_early.size() != 0);
     wready  <= rst_n && (stall_left == 0) && ($urandom_range(0, 99) < w_ready_percent);
     if (stall_left != 0) begin
       stall_left <= stall_left - 1;
@@ -897,6 +902,8 @@ module tb_writeback;
       b_due.delete();
       b_resp.delete();
       written.delete();
+      w_data_early.delete();
+      w_last_early.delete();
       beat_in_burst = 0;
       bvalid <= 1'b0;
     end else begin
@@ -908,10 +915,16 @@ module tb_writeback;
       end
       if (wvalid && wready) begin
         w_beats_seen++;
-        if (aw_addr.size() == 0) begin
-          $error("W beat without an accepted AW");
-          errors++;
-        end else begin
+        if (aw_addr.size() == 0) early_beats++;
+        w_data_early.push_back(wdata);
+        w_last_early.push_back(wlast);
+      end
+      while (w_data_early.size() != 0 && aw_addr.size() != 0) begin
+        data_t beat_data;
+        logic beat_last;
+        beat_data = w_data_early.pop_front();
+        beat_last = w_last_early.pop_front();
+        begin
           longint unsigned address;
           address = aw_addr[0] + 32 * beat_in_burst;
           for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
@@ -921,10 +934,10 @@ module tb_writeback;
               $error("byte %h written twice", at);
               errors++;
             end
-            written[at] = wdata[8*byte_index+:8];
+            written[at] = beat_data[8*byte_index+:8];
           end
-          if (wlast != (beat_in_burst == aw_len[0])) begin
-            $error("wlast %0d on beat %0d of a %0d-beat burst", wlast, beat_in_burst,
+          if (beat_last != (beat_in_burst == aw_len[0])) begin
+            $error("wlast %0d on beat %0d of a %0d-beat burst", beat_last, beat_in_burst,
                    aw_len[0] + 1);
             errors++;
           end
@@ -1192,6 +1205,10 @@ module tb_writeback;
         $error("job %0d: %0d bytes written outside the output", job.index, written.num());
         job_errors++;
       end
+      if (w_data_early.size() != 0) begin
+        $error("job %0d: %0d W beats without an AW", job.index, w_data_early.size());
+        job_errors++;
+      end
     end
     written.delete();
     errors += job_errors;
@@ -1233,6 +1250,7 @@ module tb_writeback;
   endtask
 
   task automatic set_bus(bit quiet, bit stall);
+    aw_waits_for_w    = !quiet && $urandom_range(0, 2) == 0;
     aw_ready_percent  = quiet ? 100 : stall ? 30 : 60;
     w_ready_percent   = quiet ? 100 : 75;
     b_delay_max       = quiet ? 2 : stall ? 90 : 12;
@@ -1336,6 +1354,10 @@ module tb_writeback;
     end
     if (reset_runs != 4) begin
       $error("%0d resets in mid-traffic, expected 4", reset_runs);
+      errors++;
+    end
+    if (early_beats == 0) begin
+      $error("no W beat went out ahead of its AW handshake");
       errors++;
     end
 
