@@ -91,6 +91,13 @@ module rpa_tb_axi_mem
   longint       shown_order = -1;  // burst whose beat is on R, -1 for none
   longint       locked_order = -1;  // burst that keeps R without interleaving
   int           writes_open = 0;  // AW taken, B not yet taken
+  bit           ar_waiting = 0;  // arvalid high and not yet taken
+  bit           aw_waiting = 0;
+  longint       aw_rise[$];  // cycle in which awvalid first went high, per burst not yet on W
+  bit           w_shown = 0;  // first beat of the current W burst has been valid
+  longint       aw_taken = 0;
+  longint       w_started = 0;
+  longint       w_done = 0;
 
   function automatic int find_read(longint order);
     foreach (reads[i]) if (reads[i].order == order) return i;
@@ -102,6 +109,11 @@ module rpa_tb_axi_mem
     int job;
     int resp;
     int beats = int'(arlen) + 1;
+    if (arvalid && !ar_waiting && cfg.log_events) begin
+      cfg.ar_cycles.push_back(cycle_count);
+      cfg.ar_addrs.push_back(longint'(araddr));
+    end
+    ar_waiting = arvalid && !arready;
     if (arvalid && arready) begin
       if (tb_port_ar(Port, longint'(araddr), beats, job, resp) != 0)
         tb_error($sformatf(
@@ -126,6 +138,7 @@ module rpa_tb_axi_mem
       int index = find_read(shown_order);
       reads[index].sent++;
       cfg.r_beats++;
+      if (cfg.log_events) cfg.r_beat_cycles.push_back(cycle_count);
       if (reads[index].sent == reads[index].beats) begin
         tb_port_rdone(Port, reads[index].job);
         if (locked_order == shown_order) locked_order = -1;
@@ -219,9 +232,40 @@ module rpa_tb_axi_mem
     wready <= chance(cfg.w_ready_pct);
   endtask
 
+  // W AFTER AW
+  // Bursts are counted on both channels, so the first W beat of each burst
+  // is matched with the cycle in which its AWVALID went high. With aw_hold
+  // set, awready is overridden low until W has reached that burst.
+  task automatic write_order();
+    if (awvalid && !aw_waiting) aw_rise.push_back(cycle_count);
+    aw_waiting = awvalid && !awready;
+    if (wvalid && !w_shown) begin
+      cfg.w_first_beats++;
+      if (aw_rise.size() == 0 || aw_rise[0] >= cycle_count) begin
+        cfg.w_early++;
+        if (cfg.strict_w_order)
+          tb_error($sformatf("port %0d: first W beat of burst %0d valid before its AWVALID was high a cycle",
+                             Port, w_started));
+      end
+      if (aw_rise.size() > 0) void'(aw_rise.pop_front());
+      w_shown = 1'b1;
+      w_started++;
+    end
+    if (wvalid && wready && wlast) begin
+      w_shown = 1'b0;
+      w_done++;
+    end
+    if (awvalid && awready) aw_taken++;
+    if (cfg.aw_hold != 0 && (cfg.aw_hold == 1 ? w_started <= aw_taken : w_done <= aw_taken)) begin
+      awready <= 1'b0;
+      if (awvalid) cfg.aw_held++;
+    end
+  endtask
+
   // B CHANNEL
   task automatic send_write_response();
     if (bvalid && bready) begin
+      if (cfg.log_events) cfg.b_cycles.push_back(cycle_count);
       tb_port_bresp(Port, responses[0].job);
       void'(responses.pop_front());
       writes_open--;
@@ -247,6 +291,13 @@ module rpa_tb_axi_mem
       shown_order  = -1;
       locked_order = -1;
       writes_open  = 0;
+      ar_waiting   = 1'b0;
+      aw_waiting   = 1'b0;
+      aw_rise.delete();
+      w_shown   = 1'b0;
+      aw_taken  = 0;
+      w_started = 0;
+      w_done    = 0;
       cfg.writes_outstanding = 0;
       cfg.w_in_burst = 1'b0;
       arready <= 1'b0;
@@ -260,8 +311,30 @@ module rpa_tb_axi_mem
       send_read_beat();
       take_write_request();
       take_write_beat();
+      write_order();
       send_write_response();
     end
+  end
+
+  // READY AND RESET RULES
+  bit rst_n_before = 1'b0;
+  bit valid_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cfg.ready_checked++;
+      if (!rst_n_before) cfg.ready_first_checked++;
+      if (!(rready && bready)) cfg.ready_low++;
+    end else begin
+      cfg.reset_checked++;
+      if (rst_n_before) begin
+        cfg.reset_entries++;
+        if (valid_before) cfg.reset_entries_busy++;
+      end
+      if (arvalid || rready || awvalid || wvalid || bready) cfg.reset_driven++;
+    end
+    rst_n_before <= rst_n;
+    valid_before <= arvalid && awvalid && wvalid;
   end
 
   // PROTOCOL ASSERTIONS

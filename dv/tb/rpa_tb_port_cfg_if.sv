@@ -14,6 +14,7 @@ interface rpa_tb_port_cfg_if;
   int     w_ready_pct = 100;
   int     b_delay_min = 0;
   int     b_delay_max = 0;
+  int     aw_hold = 0;  // 1 awready low until the burst's first W beat is valid, 2 until its wlast is taken
 
   // STATISTICS
   longint r_beats = 0;
@@ -23,5 +24,25 @@ interface rpa_tb_port_cfg_if;
   bit     w_in_burst = 0;  // a W beat without wlast has been taken
   int     writes_outstanding = 0;  // AW taken, B not yet taken
   int     max_writes_outstanding = 0;
+
+  // PORT RULES
+  // The counts are kept always. An early W beat is an error only with
+  // strict_w_order set, and the cycle logs fill only with log_events set.
+  bit     strict_w_order = 0;
+  bit     log_events = 0;
+  longint r_beat_cycles[$];
+  longint ar_cycles[$];  // cycle in which arvalid first went high
+  longint ar_addrs[$];
+  longint b_cycles[$];
+  longint w_first_beats = 0;
+  longint w_early = 0;  // first beats valid before their AWVALID was high a cycle
+  longint aw_held = 0;  // cycles with awvalid high and awready held back by aw_hold
+  longint ready_checked = 0;
+  longint ready_first_checked = 0;  // first cycles after a reset
+  longint ready_low = 0;  // rst_n high and rready or bready low
+  longint reset_checked = 0;
+  longint reset_driven = 0;  // rst_n low and an AXI valid or ready high
+  longint reset_entries = 0;
+  longint reset_entries_busy = 0;  // resets that began with arvalid, awvalid and wvalid high
 
 endinterface

@@ -110,6 +110,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_error_soak.svh"
   `include "rpa_test_bus_edges.svh"
   `include "rpa_test_numerics_extremes.svh"
+  `include "rpa_test_rules.svh"
 
   function automatic rpa_tb_test create_test(string name, rpa_tb_env env);
     rpa_test_smoke smoke;
@@ -131,6 +132,7 @@ package rpa_tb_tests_pkg;
     rpa_test_error_soak error_soak;
     rpa_test_bus_edges bus_edges;
     rpa_test_numerics_extremes numerics_extremes;
+    rpa_test_rules rules;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -207,6 +209,11 @@ package rpa_tb_tests_pkg;
       "numerics_extremes": begin
         numerics_extremes = new(env);
         return numerics_extremes;
+      end
+      "rules": begin
+        rules = new(env, '{"write_order", "ready_rules", "apb_timing", "reset_outputs",
+                           "reset_access", "counter_clear", "cycle_window", "irq_meet"});
+        return rules;
       end
       default: return null;
     endcase
