@@ -318,7 +318,7 @@ module rpa_tb_axi_mem
 
   // READY AND RESET RULES
   bit rst_n_before = 1'b0;
-  bit valid_before = 1'b0;
+  bit [2:0] valids_before = '0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -329,12 +329,13 @@ module rpa_tb_axi_mem
       cfg.reset_checked++;
       if (rst_n_before) begin
         cfg.reset_entries++;
-        if (valid_before) cfg.reset_entries_busy++;
+        cfg.valids_at_reset = valids_before;
       end
       if (arvalid || rready || awvalid || wvalid || bready) cfg.reset_driven++;
     end
     rst_n_before <= rst_n;
-    valid_before <= arvalid && awvalid && wvalid;
+    valids_before <= {arvalid, awvalid, wvalid};
+    cfg.valids_now = {arvalid, awvalid, wvalid};
   end
 
   // PROTOCOL ASSERTIONS

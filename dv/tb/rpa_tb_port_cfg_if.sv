@@ -43,6 +43,7 @@ interface rpa_tb_port_cfg_if;
   longint reset_checked = 0;
   longint reset_driven = 0;  // rst_n low and an AXI valid or ready high
   longint reset_entries = 0;
-  longint reset_entries_busy = 0;  // resets that began with arvalid, awvalid and wvalid high
+  bit [2:0] valids_now = '0;  // arvalid, awvalid and wvalid in the last cycle
+  bit [2:0] valids_at_reset = '0;  // arvalid, awvalid and wvalid in the cycle before the last reset
 
 endinterface

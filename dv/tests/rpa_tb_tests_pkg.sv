@@ -211,8 +211,20 @@ package rpa_tb_tests_pkg;
         return numerics_extremes;
       end
       "rules": begin
-        rules = new(env, '{"write_order", "ready_rules", "apb_timing", "reset_outputs",
-                           "reset_access", "counter_clear", "cycle_window", "irq_meet"});
+        rules = new(env, '{"ready_rules", "apb_timing", "reset_access", "counter_clear",
+                           "cycle_window", "irq_meet"});
+        return rules;
+      end
+      "rules_reset_outputs": begin
+        rules = new(env, '{"reset_outputs"});
+        return rules;
+      end
+      "rules_aw_after_w": begin
+        rules = new(env, '{"write_order_w"});
+        return rules;
+      end
+      "rules_aw_after_wlast": begin
+        rules = new(env, '{"write_order_wlast"});
         return rules;
       end
       default: return null;

@@ -189,40 +189,38 @@ class rpa_test_rules extends rpa_tb_test;
   endtask
 
   // W CHANNEL AHEAD OF AW
-  task automatic write_order();
-    for (int hold = 1; hold <= 2; hold++) begin
-      string tag = hold == 1 ? "aw_after_w" : "aw_after_wlast";
-      longint held = port.aw_held;
-      longint bursts = port.aw_bursts;
-      rpa_tb_job jobs[$];
-      rpa_tb_job job;
+  task automatic write_order(int hold);
+    string tag = hold == 1 ? "aw_after_w" : "aw_after_wlast";
+    longint held = port.aw_held;
+    longint bursts = port.aw_bursts;
+    rpa_tb_job jobs[$];
+    rpa_tb_job job;
 
-      env.quiet_port(0);
-      port.read_latency = 24;
-      port.aw_hold = hold;
-      job = builder.attention({tag, "_norm"}, 0, OpNorm, Bf16, 128, 8, 0, 70);
-      job.dump_json = 1'b1;
-      jobs.push_back(job);
-      jobs.push_back(builder.attention({tag, "_partial"}, 0, OpPartial, Fp8, 64, 5, 3, 50));
-      jobs.push_back(record_merge({tag, "_merge"}, 0, 128, 4, 3));
-      run_all(jobs);
-      foreach (jobs[i]) expect_error(jobs[i], 0);
+    env.quiet_port(0);
+    port.read_latency = 24;
+    port.aw_hold = hold;
+    job = builder.attention({tag, "_norm"}, 0, OpNorm, Bf16, 128, 8, 0, 70);
+    job.dump_json = 1'b1;
+    jobs.push_back(job);
+    jobs.push_back(builder.attention({tag, "_partial"}, 0, OpPartial, Fp8, 64, 5, 3, 50));
+    jobs.push_back(record_merge({tag, "_merge"}, 0, 128, 4, 3));
+    run_all(jobs);
+    foreach (jobs[i]) expect_error(jobs[i], 0);
 
-      // slow and random write channels
-      env.busy_port(0);
-      port.aw_hold = hold;
-      jobs.delete();
-      jobs.push_back(builder.attention({tag, "_norm_busy"}, 0, OpNorm, Fp8, 64, 3, 0, 45));
-      jobs.push_back(builder.attention({tag, "_partial_busy"}, 0, OpPartial, Bf16, 64, 8, 0, 20));
-      jobs.push_back(record_merge({tag, "_merge_busy"}, 0, 64, 2, 5));
-      run_all(jobs);
-      foreach (jobs[i]) expect_error(jobs[i], 0);
-      count += 6;
+    // slow and random write channels
+    env.busy_port(0);
+    port.aw_hold = hold;
+    jobs.delete();
+    jobs.push_back(builder.attention({tag, "_norm_busy"}, 0, OpNorm, Fp8, 64, 3, 0, 45));
+    jobs.push_back(builder.attention({tag, "_partial_busy"}, 0, OpPartial, Bf16, 64, 8, 0, 20));
+    jobs.push_back(record_merge({tag, "_merge_busy"}, 0, 64, 2, 5));
+    run_all(jobs);
+    foreach (jobs[i]) expect_error(jobs[i], 0);
+    count += 6;
 
-      note($sformatf("%s: %0d write bursts, AWREADY held back in %0d cycles with AWVALID high",
-                     tag, port.aw_bursts - bursts, port.aw_held - held));
-      if (port.aw_held == held) tb_error($sformatf("%s: AWREADY was never held back", tag));
-    end
+    note($sformatf("%s: %0d write bursts, AWREADY held back in %0d cycles with AWVALID high", tag,
+                   port.aw_bursts - bursts, port.aw_held - held));
+    if (port.aw_held == held) tb_error($sformatf("%s: AWREADY was never held back", tag));
     port.aw_hold = 0;
     env.quiet_port(0);
     if (port.w_first_beats == 0) tb_error("write order: no W burst seen");
@@ -237,7 +235,10 @@ class rpa_test_rules extends rpa_tb_test;
     longint first = port.ready_first_checked;
     env.reset_copy(0, 1);
     env.reset_copy(0, 3);
-    env.busy_port(0);
+    env.quiet_port(0);
+    port.read_latency = 30;
+    port.w_ready_pct = 50;
+    port.b_delay_max = 30;
     job = builder.attention("ready_job", 0, OpPartial, Fp8, 128, 4, 0, 40);
     env.run_job(job);
     expect_error(job, 0);
@@ -376,7 +377,6 @@ class rpa_test_rules extends rpa_tb_test;
     rpa_tb_job flagged = builder.attention("reset_irq_job", 0, OpNorm, Fp8, 64, 1, 0, 20);
     rpa_tb_job writer = builder.attention("reset_writer", 0, OpPartial, Bf16, 128, 8, 0, 40);
     rpa_tb_job reader = builder.attention("reset_reader", 0, OpNorm, Fp8, 128, 4, 0, 600);
-    longint busy_entries = port.reset_entries_busy;
     longint target;
     bit [31:0] rdata;
     bit slverr;
@@ -400,14 +400,20 @@ class rpa_test_rules extends rpa_tb_test;
       waited++;
     end
     port.hold_reads = 1'b1;
-    apb.cycles(300);
+    waited = 0;
+    while (port.valids_now != 3'b111 && waited < 20_000) begin
+      apb.cycles(1);
+      waited++;
+    end
     if (vif.irq !== 1'b1) tb_error("reset outputs: irq low before the reset");
 
     access_reset(1'b0, AddrId, 32'h0, 2, 3, 1'b0, rdata, slverr, in_reset, after);
     board.forget_copy(0);
     if (in_reset) tb_error("reset outputs: an access completed with rst_n low");
-    if (port.reset_entries_busy == busy_entries)
-      tb_error("reset outputs: AR, AW and W were not all valid when reset fell");
+    note($sformatf("reset outputs: arvalid %0d, awvalid %0d, wvalid %0d, irq 1 in the cycle before reset",
+                   port.valids_at_reset[2], port.valids_at_reset[1], port.valids_at_reset[0]));
+    if (port.valids_at_reset != 3'b111)
+      tb_error("reset outputs: arvalid, awvalid and wvalid were not all high when reset fell");
 
     access_reset(1'b0, 12'h030, 32'h0, 2, 2, 1'b0, rdata, slverr, in_reset, after);
     board.forget_copy(0);
@@ -790,7 +796,7 @@ class rpa_test_rules extends rpa_tb_test;
                            env.apb[copy].vif.ready_checked));
           end
         end
-        "reset_outputs": begin
+        "reset_outputs", "reset_access": begin
           for (int copy = 0; copy < NumCopies; copy++) begin
             if (env.apb[copy].vif.reset_driven != 0 || env.port[copy].reset_driven != 0)
               tb_error($sformatf("copy %0d: outputs high in %0d APB and %0d AXI cycles with rst_n low",
@@ -798,9 +804,8 @@ class rpa_test_rules extends rpa_tb_test;
             if (env.apb[copy].vif.reset_regs != 0)
               tb_error($sformatf("copy %0d: prdata or pslverr set in %0d cycles after a reset edge",
                                  copy, env.apb[copy].vif.reset_regs));
-            note($sformatf("copy %0d: outputs checked in %0d reset cycles, %0d resets, %0d with AR, AW and W valid",
-                           copy, env.port[copy].reset_checked, env.port[copy].reset_entries,
-                           env.port[copy].reset_entries_busy));
+            note($sformatf("copy %0d: outputs checked in %0d reset cycles over %0d resets", copy,
+                           env.port[copy].reset_checked, env.port[copy].reset_entries));
           end
         end
         default: ;
@@ -809,8 +814,8 @@ class rpa_test_rules extends rpa_tb_test;
   endfunction
 
   task run();
-    watchdog_cycles = 1_000_000;
-    board.job_timeout = 1_000_000;
+    watchdog_cycles = 400_000;
+    board.job_timeout = watchdog_cycles;
     for (int copy = 0; copy < NumCopies; copy++) begin
       env.apb[copy].vif.log_accesses = 1'b1;
       env.port[copy].log_events = 1'b1;
@@ -820,7 +825,8 @@ class rpa_test_rules extends rpa_tb_test;
     foreach (cases[i]) begin
       tb_note($sformatf("case %s", cases[i]));
       case (cases[i])
-        "write_order": write_order();
+        "write_order_w": write_order(1);
+        "write_order_wlast": write_order(2);
         "ready_rules": ready_rules();
         "apb_timing": apb_timing();
         "reset_outputs": reset_outputs();
