@@ -266,6 +266,7 @@ class rpa_test_rules extends rpa_tb_test;
     int retire_write;
 
     env.quiet_port(0);
+    busy.dump_json = 1'b1;
     flagged.regs[REG_CFG][24] = 1'b1;
     apb.write_ok(AddrIrqEnable, 32'h0);
     env.run_job(flagged);
