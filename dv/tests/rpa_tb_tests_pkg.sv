@@ -212,7 +212,7 @@ package rpa_tb_tests_pkg;
       end
       "rules": begin
         rules = new(env, '{"ready_rules", "apb_timing", "reset_access", "counter_clear",
-                           "cycle_window", "irq_meet"});
+                           "cycle_window", "irq_meet", "reset_outputs_read"});
         return rules;
       end
       "rules_reset_outputs": begin

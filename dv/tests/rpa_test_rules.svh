@@ -374,7 +374,7 @@ class rpa_test_rules extends rpa_tb_test;
   // Reset falls in the second access-phase cycle of a read, when pready,
   // prdata and possibly pslverr would be driven, and while AR, AW and W are
   // all stalled with their valids high and irq is high.
-  task automatic reset_outputs();
+  task automatic reset_outputs(bit stall_writes);
     rpa_tb_job flagged = builder.attention("reset_irq_job", 0, OpNorm, Fp8, 64, 1, 0, 20);
     rpa_tb_job writer = builder.attention("reset_writer", 0, OpPartial, Bf16, 128, 8, 0, 40);
     rpa_tb_job reader = builder.attention("reset_reader", 0, OpNorm, Fp8, 128, 4, 0, 600);
@@ -391,8 +391,10 @@ class rpa_test_rules extends rpa_tb_test;
     apb.write_ok(AddrIrqEnable, 32'h1);
     env.run_job(flagged);
     count++;
-    port.aw_ready_pct = 0;
-    port.w_ready_pct = 0;
+    if (stall_writes) begin
+      port.aw_ready_pct = 0;
+      port.w_ready_pct = 0;
+    end
     board.submit(writer);
     board.submit(reader);
     target = port.r_beats + tb_job_beats_expected(writer.model_id);
@@ -402,7 +404,7 @@ class rpa_test_rules extends rpa_tb_test;
     end
     port.hold_reads = 1'b1;
     waited = 0;
-    while (port.valids_now != 3'b111 && waited < 20_000) begin
+    while ((stall_writes ? port.valids_now != 3'b111 : !port.valids_now[2]) && waited < 20_000) begin
       apb.cycles(1);
       waited++;
     end
@@ -413,8 +415,8 @@ class rpa_test_rules extends rpa_tb_test;
     if (in_reset) tb_error("reset outputs: an access completed with rst_n low");
     note($sformatf("reset outputs: arvalid %0d, awvalid %0d, wvalid %0d, irq 1 in the cycle before reset",
                    port.valids_at_reset[2], port.valids_at_reset[1], port.valids_at_reset[0]));
-    if (port.valids_at_reset != 3'b111)
-      tb_error("reset outputs: arvalid, awvalid and wvalid were not all high when reset fell");
+    if (stall_writes ? port.valids_at_reset != 3'b111 : !port.valids_at_reset[2])
+      tb_error("reset outputs: the stalled valids were not high when reset fell");
 
     access_reset(1'b0, 12'h030, 32'h0, 2, 2, 1'b0, rdata, slverr, in_reset, after);
     board.forget_copy(0);
@@ -797,7 +799,7 @@ class rpa_test_rules extends rpa_tb_test;
                            env.apb[copy].vif.ready_checked));
           end
         end
-        "reset_outputs", "reset_access": begin
+        "reset_outputs", "reset_outputs_read", "reset_access": begin
           for (int copy = 0; copy < NumCopies; copy++) begin
             if (env.apb[copy].vif.reset_driven != 0 || env.port[copy].reset_driven != 0)
               tb_error($sformatf("copy %0d: outputs high in %0d APB and %0d AXI cycles with rst_n low",
@@ -830,7 +832,8 @@ class rpa_test_rules extends rpa_tb_test;
         "write_order_wlast": write_order(2);
         "ready_rules": ready_rules();
         "apb_timing": apb_timing();
-        "reset_outputs": reset_outputs();
+        "reset_outputs": reset_outputs(1'b1);
+        "reset_outputs_read": reset_outputs(1'b0);
         "reset_access": reset_access();
         "counter_clear": counter_clear();
         "cycle_window": cycle_window();
