@@ -11,18 +11,6 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - ``rules_aw_after_w`` and ``rules_aw_after_wlast`` stop on an RTL assertion
-     - The memory model holds AWREADY low until it has seen WVALID of the
-       burst (``rules_aw_after_w``) or taken its WLAST
-       (``rules_aw_after_wlast``), as the AXI writes section of the
-       interface specification allows. In both, the assertion
-       ``w_after_aw`` of the merge and write-back checker stops the
-       simulation before the first job (a normalized BF16 job with d = 128
-       and G = 8) completes, so no job of the tests is checked. The port
-       monitors had seen no W beat ahead of its AWVALID by then.
-       ``random`` stops on the same assertion with the random AWREADY of a
-       busy port, and ``rules_reset_outputs`` stops on it while AWREADY and
-       WREADY are held low to keep AWVALID and WVALID high into a reset.
    * - KV read engine layout has row slivers without VSS
      - Between two macros of the reader at x = 75.4 um, a sliver of rows
        holds only filler and end cells, and the flow's power grid check
