@@ -427,9 +427,13 @@ text, and worked the cases below through them.
        until it sees ``wvalid`` or ``wlast`` hangs the engine.
      - high
      - A burst's beats are allowed from the edge that raises its AW
-       request. The interface specification gives the rule (AXI writes).
-     - ``top-rules`` with the memory model holding ``awready`` until it
-       sees ``wvalid`` and until it takes ``wlast``
+       request. The interface specification gives the rule (AXI writes),
+       and the write-back checker and unit testbench count a burst from
+       the first cycle of its request. With the old write master the
+       ``wvalid`` case hangs until the cycle watchdog stops it.
+     - ``top-rules_aw_after_w``, ``top-rules_aw_after_wlast``,
+       ``unit-writeback`` (its slave holds ``awready`` until ``wvalid`` in
+       a third of its bus phases)
    * - H2
      - After a read error, the memory model closed every read of the job
        one queue place back instead of only the table reads of the job

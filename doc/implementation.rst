@@ -781,6 +781,15 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
 - ``MACRO_PLACE_HALO = 4 4``, wider than the 2 um halo of the power grid.
   The register files have a dense column of M4 pins along each long edge,
   and the halo keeps tracks free for them.
+- ``TAPCELL_TCL`` names ``syn/tapcell.tcl``, the platform's tap cell step
+  with one change. Row segments narrower than 6 um are dropped, so no row
+  is left between two macros that is narrower than the M5 stripe pitch
+  (5.4 um) plus a stripe pair. Such a sliver can miss the VSS or VDD
+  stripe. The reader's floorplan had 4 um slivers between most of its
+  macro pairs, and the one at x = 71.6 to 75.5 um crossed no VSS stripe, so
+  its tap and filler cells floated and the IR-drop analysis of the final
+  report was skipped. With the rule, ``check_power_grid`` finds every
+  shape of both nets connected on the reader's floorplan.
 - ``IO_CONSTRAINTS`` names ``syn/clock_pin.tcl``, which places the clock
   pin before the pin placer runs (see Clock tree).
 - ``CTS_CLUSTER_SIZE = 100`` and ``CTS_CLUSTER_DIAMETER = 120``, so that a
@@ -801,9 +810,32 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
   the carry-save sum behind it, and at a zero margin it ended 3.4 ps short
   at WC after extraction.
 
-The resizer keeps its default cap of new buffers. Every unit closed hold at
-clock tree synthesis and global routing within that cap, under the port
-timing model of the Constraints section.
+- The front end may add up to 40% new buffers in clock tree synthesis and
+  global routing (``syn/hold_buffers.tcl`` wraps ``repair_timing``). With
+  the new tap rows its hold repair at clock tree synthesis stopped at the
+  default cap of 20% (1,709 buffers) with 8.4 ps of BC hold left at its
+  descriptor outputs. The other units keep the default cap.
+
+The summary also reads the final report's log. A unit fails when the
+report skipped extraction or the IR-drop analysis of VDD or VSS, when the
+power grid analysis printed a warning or an error, or when the result of
+either net is missing. The worst IR drop of the two nets is printed in
+the row.
+
+Full-width arrays
+~~~~~~~~~~~~~~~~~
+
+``make pnr-full-rpa_score_unit`` and ``make pnr-full-rpa_value_acc`` take
+an array at its shipped 128 lanes (``FULL_LANES``) through the stock
+flow's stages up to global routing, in ``pnr_full_<unit>`` under the build
+folder, with the same settings and constraints as the 32-lane layouts.
+``syn/grt_corners.tcl`` then times the global-routed database with
+global-route parasitics at WC and BC and writes ``5_1_grt_corners.rpt``:
+the worst slack per corner, the clock insertion delay, the hold buffer
+count and the standard-cell count without tap cells. ``RPA_PATH_GROUPS``
+(pairs of a name and a pin pattern) adds the worst path through each
+named group of pins. Neither array has been run through these targets
+yet.
 
 Paths from port to port
 ~~~~~~~~~~~~~~~~~~~~~~~

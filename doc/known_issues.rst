@@ -18,6 +18,15 @@ needs every feature and no known data corruption or hang.
        therefore run with its IR-drop analysis skipped. No logic cell sits
        in the sliver. A larger row halo at the macros
        (``MACRO_ROWS_HALO_X``) should remove it and has not been tried.
+   * - Layouts and synthesis of this revision are incomplete
+     - The merge and write-back unit (skid module, W channel rule) and the
+       value accumulator (front paths) changed after their layouts, and
+       the page walker and the score unit were last laid out before the
+       tap cell rule of the floorplan. Their rows in the README are of the
+       revision named there. ``make synth`` and ``make gate`` were not run
+       on this revision, so their figures are of that revision too. The
+       full-width arrays have not been taken through global routing
+       (``make pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``).
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
        medians of 162 to 257 ps at WC over the seven units. A tighter pair would need fewer hold
@@ -69,12 +78,13 @@ needs every feature and no known data corruption or hang.
        through ``read_slang``, which defines ``SYNTHESIS``, so the proofs
        see a read port that keeps its data while the read enable is low.
        Reliance on held read data is caught by simulation only.
-   * - Some same-cycle meetings are reached by chance
-     - A completion that sets an ``IRQ_STATUS`` bit in the cycle of a W1C
-       clear of that bit, and a clear of the counters in the cycle of an R
-       beat, are placed by timing the APB access against a measured dry
-       run. Where the cycles drift, the random tests meet them only with a
-       high probability per run, and a run does not prove that they met.
+   * - Same-cycle meetings rest on repeated runs
+     - ``top-rules`` places a ``JOB_STATUS`` or ``IRQ_STATUS`` read, a W1C
+       clear or an ``IRQ_ENABLE`` write in the completion cycle of a job
+       by timing it against a dry run of an identical job after a reset.
+       Every run matched its dry run on the offset of the last write
+       response and the rise of ``irq``, which supports but does not prove
+       that the meeting took place in the cycle intended.
    * - Sign of a zero accumulator is not observable
      - Every output element passes a multiply in which an exact zero gives
        +0, so a fault in the sign of a -0 accumulator row would pass every

@@ -168,6 +168,25 @@ Top-level tests
        queue; a one-cycle reset with 32 reads held and a W burst cut half
        way, a reset inside a W burst while the other copy runs, APB chains
        from the first cycle after reset, then jobs of every kind
+   * - ``top-rules``
+     - the exact port rules of the interface specification: one wait state
+       on every APB access (a chain of 24 back-to-back accesses over every
+       register class), ``rready`` and ``bready`` from the first cycle after
+       reset, outputs low in every reset cycle, resets in the cycles of an
+       access and of a DOORBELL and PSEL held across the release, counter
+       clears meeting R beats, the ``CNT_CYCLES`` window for one job, a
+       descriptor error and two overlapping jobs, and a completion met in
+       its own cycle by ``JOB_STATUS`` and ``IRQ_STATUS`` reads, a W1C
+       clear and ``IRQ_ENABLE`` writes (timed against a dry run of the
+       same job); the memory model checks every W beat against the rise of
+       its burst's AWVALID
+   * - ``top-rules_aw_after_w``, ``top-rules_aw_after_wlast``
+     - normalized, partial and merge jobs, quiet and on a busy port, with a
+       slave that holds ``awready`` low until it sees the burst's
+       ``wvalid``, or until it takes its ``wlast``
+   * - ``top-rules_reset_outputs``
+     - ``awvalid`` and ``wvalid`` held high into a reset by ``awready`` and
+       ``wready`` held low, every output low from the first reset cycle
    * - ``top-modes``
      - two seeds of job streams on both copies that change G, format, d,
        scales and job kind from job to job, with lengths from 1 to 4,096,

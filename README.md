@@ -90,7 +90,10 @@ front end, the page walker, the KV read engine, the softmax and the merge
 and write-back unit whole, the score unit and the value accumulator at 32
 of their 128 lanes. A reduced array keeps its control, queues and macros,
 but its layout does not show the broadcast wires across the full-width
-array nor the maximum tree over 128 lanes.
+array nor the maximum tree over 128 lanes. `make pnr-full-rpa_score_unit`
+and `make pnr-full-rpa_value_acc` take the two arrays at their shipped 128
+lanes through global routing and time them there; neither has been run
+yet.
 `make gate` runs the job sequence of `top-gate` on the synthesized netlist
 under Verilator and a reset from an unknown state under Icarus Verilog 13
 (about half an hour).
