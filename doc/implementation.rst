@@ -956,7 +956,11 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>`` on the current settings and constraints. Slacks are in ps
+pnr-<unit>``. The front end and the KV read engine were laid out on this
+revision, with the tap cell rule of the floorplan. The other five rows
+are of revision dd813b7, before that rule, and the softmax, the value
+accumulator and the merge and write-back unit have changed since (the
+skid module, the value front and the W channel rule). Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
 column gives the insertion delay at WC after extraction in ps: minimum,
@@ -964,8 +968,8 @@ median and maximum over flip-flops, and the maximum over macros. The run
 time adds up the flow steps from synthesis to the corner report, on a
 machine shared with other layouts.
 
-Four rows continue runs that had stopped on the same RTL, settings and
-constraints: the score unit, the softmax and the merge and write-back unit
+Of the rows of revision dd813b7, four continue runs that had stopped on
+the same RTL, settings and constraints: the score unit, the softmax and the merge and write-back unit
 in detailed routing, the value accumulator in placement. The second runs
 of the merge and write-back unit and of the value accumulator start at
 clock tree synthesis on the placement of their first runs. The run time
@@ -996,19 +1000,19 @@ result.
      - peak memory
      - result
    * - ``rpa_cmd_frontend``
-     - 12,398
+     - 10,512
      - 6,662
-     - 44.0%
-     - +338.8
-     - +587.1
-     - +61.4
-     - +16.0
+     - 43.0%
+     - +340.8
+     - +545.7
+     - +65.7
+     - +15.6
      - 0
      - 0
-     - 145/162/177/154
-     - 1,969
-     - 0.91 h
-     - 3.7 GB
+     - 147/164/179/153
+     - 1,995
+     - 1.48 h
+     - 3.6 GB
      - pass
    * - ``rpa_page_walker``
      - 16,106
@@ -1026,20 +1030,20 @@ result.
      - 4.8 GB
      - pass
    * - ``rpa_kv_reader``
-     - 49,425
+     - 40,039
      - 35,874
-     - 40.0%
-     - +391.4
-     - +620.8
-     - +50.3
-     - +5.9
+     - 39.0%
+     - +411.1
+     - +610.6
+     - +54.1
+     - -6.0
      - 0
      - 0
-     - 220/257/312/286
-     - 4,769
-     - 1.75 h
-     - 16.6 GB
-     - pass
+     - 222/253/310/250
+     - 4,907
+     - 2.94 h
+     - 14.9 GB
+     - fail
    * - ``rpa_score_unit`` (32 lanes)
      - 57,721
      - 19,433
@@ -1101,25 +1105,30 @@ result.
      - 11.7 GB
      - pass
 
-Every unit passes, with the partner latency range of the SDC (150 to 280
-ps) around the medians (162 to 257 ps at WC). The hold buffers that the
+Every row but the reader's passes, with the partner latency range of the
+SDC (150 to 280 ps) around the medians (162 to 253 ps at WC). The hold buffers that the
 old constraints needed at every captured input are gone from the page
 walker (1,515 buffers, 5,777 before) and from the reader (4,769, 12,203
 before), where they had blocked global routing. What is left is mostly BC
 hold at the outputs of the units with short trees, as described under
 Constraints.
 
-- KV read engine. The clock pin over the middle of the core, 36%
-  utilization and leaf clusters of 100 give 220 to 312 ps to the
-  flip-flops and at most 286 ps to the macros at WC after extraction, so
-  the macros now sit inside the range of the flip-flops instead of 100 ps
-  behind them. Global routing converged, and the detailed router went
-  from 6,963 violations after its first pass to none. Its peak memory was
-  16.6 GB, and a first detailed routing run beside another large layout
-  was stopped by the kernel for lack of memory. The final report's check
-  of the power grid found filler and end cells at x = 75.4 um, in a row
-  sliver between two macros, with no VSS connection, so its IR-drop
-  analysis was skipped for this unit (see the known issues).
+- KV read engine, this revision. The tap cell rule removed the row
+  slivers between the macros, and the final report ran both IR-drop
+  analyses (3.5 mV worst on VDD, 3.7 mV on VSS). Setup and WC hold pass,
+  the flip-flop insertion delays are within 5 ps of the earlier run, and
+  the latest macro clock arrives at 250 ps at WC (286 ps before). BC hold fails at
+  -6.0 ps on one output, ``partial_data[127]``, whose path is a partial
+  queue register, one AOI cell and the output buffer, timed against the
+  partner clock at 280 ps. After global routing no hold path of the unit
+  had less than 38.2 ps at BC (``syn/grt_corners.tcl`` on the
+  global-routed database), so extraction took at least 44 ps from it.
+  The run took 2.94 hours on four threads beside the front end's and the
+  softmax's layouts and several simulation builds, with 14.9 GB at peak.
+- Command front end, this revision. The first clock tree synthesis
+  stopped at the resizer's buffer cap (see the settings). The second, from
+  the same placement with the cap at 40%, passes with 1,995 hold buffers
+  against 1,969 before.
 - Score unit at 32 lanes. Its detailed router, alone on the machine with
   eight threads, went from 10,330 violations after its first pass to none
   and peaked at 15.7 GB. A first attempt beside other layouts had been

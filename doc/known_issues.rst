@@ -11,18 +11,22 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - KV read engine layout has row slivers without VSS
-     - Between two macros of the reader at x = 75.4 um, a sliver of rows
-       holds only filler and end cells, and the flow's power grid check
-       finds no VSS connection to them. The final report of that unit was
-       therefore run with its IR-drop analysis skipped. No logic cell sits
-       in the sliver. A larger row halo at the macros
-       (``MACRO_ROWS_HALO_X``) should remove it and has not been tried.
+   * - KV read engine layout misses BC hold by 6.0 ps
+     - The layout of this revision routes cleanly and its final report now
+       runs both IR-drop analyses (3.7 mV worst), but the output
+       ``partial_data[127]`` ends at -6.0 ps of BC hold after extraction.
+       Its path is one AOI cell and the output buffer behind a partial
+       queue register, timed against the partner clock at the late end of
+       its range (280 ps). After global routing no hold path of the unit
+       had less than 38.2 ps at BC (``syn/grt_corners.tcl`` on the
+       global-routed database), so this one lost at least 44 ps to
+       extraction. A second layout with a larger hold margin has not been
+       run (see the item on thin BC hold below).
    * - Layouts and synthesis of this revision are incomplete
-     - The merge and write-back unit (skid module, W channel rule) and the
-       value accumulator (front paths) changed after their layouts, and
-       the page walker and the score unit were last laid out before the
-       tap cell rule of the floorplan. Their rows in the README are of the
+     - The softmax and the merge and write-back unit (skid module, W
+       channel rule) and the value accumulator (front paths) changed after
+       their layouts, and the page walker and the score unit were last
+       laid out before the tap cell rule of the floorplan. Their rows in the README are of the
        revision named there. ``make synth`` and ``make gate`` were not run
        on this revision, so their figures are of that revision too. The
        full-width arrays have not been taken through global routing

@@ -113,16 +113,16 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
 | output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
 | output elements beyond 4 BF16 ulp | none | none | same |
-| standard-cell area, macros excluded | under 50,000 um2 | 44,953 um2 | `make synth` |
-| worst setup slack at the slow corner, before placement | at least 222 ps | +245 ps | `make synth` |
+| standard-cell area, macros excluded | under 50,000 um2 | 44,953 um2 (revision dd813b7, not rerun since) | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | +245 ps (revision dd813b7, not rerun since) | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC | every unit | all seven units pass, the score unit and the value accumulator at 32 of 128 lanes (table below) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end passes, the KV read engine misses BC hold by 6.0 ps, and the other rows are of revision dd813b7 (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 29 of 30 killed, 1 waived (M26) | `make mutants` |
-| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,696 cycles; Verilator build 1,444 s, 3.7 GB; run 14 s) | `make gate` |
-| control outputs and registers after a reset from an unknown state, netlist | pass | pass (Icarus build 233 s, 4.4 GB; run 45 s, 1.6 GB) | `make gate` |
+| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass on revision dd813b7, not rerun since (7 jobs, 7,696 cycles; Verilator build 1,444 s, 3.7 GB; run 14 s) | `make gate` |
+| control outputs and registers after a reset from an unknown state, netlist | pass | pass on revision dd813b7, not rerun since (Icarus build 233 s, 4.4 GB; run 45 s, 1.6 GB) | `make gate` |
 
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
@@ -138,18 +138,21 @@ and `make pnr-report` prints these rows. Slacks are in ps after extraction;
 the clock column is the WC median insertion delay to the unit's
 flip-flops, which the partner latency range of the constraints (150 to
 280 ps) must bracket. A unit passes when every net is routed, the detailed
-router leaves no violation and no setup or hold slack is negative at WC or
-BC.
+router leaves no violation, no setup or hold slack is negative at WC or
+BC, and the final report ran extraction and the IR-drop analysis of both
+supply nets. The rows marked dd813b7 are those of that revision's README,
+laid out on its RTL and settings before the tap cell rule of the
+floorplan, and stand until their units are laid out again.
 
-| unit | cells | setup WC / BC | hold WC / BC | clock median | hold buffers | result | make target |
-|---|---|---|---|---|---|---|---|
-| command front end | 12,398 | +338.8 / +587.1 | +61.4 / +16.0 | 162 | 1,969 | pass | `make pnr-rpa_cmd_frontend` |
-| page walker | 16,106 | +490.6 / +970.1 | +47.5 / +6.7 | 164 | 1,515 | pass | `make pnr-rpa_page_walker` |
-| KV read engine | 49,425 | +391.4 / +620.8 | +50.3 / +5.9 | 257 | 4,769 | pass | `make pnr-rpa_kv_reader` |
-| score unit, 32 lanes | 57,721 | +69.5 / +437.6 | +39.3 / +4.4 | 197 | 1,462 | pass | `make pnr-rpa_score_unit` |
-| softmax | 34,141 | +144.2 / +970.1 | +54.0 / +3.0 | 202 | 4,076 | pass | `make pnr-rpa_softmax` |
-| value accumulator, 32 lanes | 54,691 | +36.7 / +430.3 | +47.3 / +10.3 | 198 | 1,411 | pass | `make pnr-rpa_value_acc` |
-| merge and write-back | 39,790 | +201.3 / +543.9 | +83.3 / +32.5 | 204 | 5,378 | pass | `make pnr-rpa_merge_wb` |
+| unit | revision | cells | setup WC / BC | hold WC / BC | clock median | hold buffers | result | make target |
+|---|---|---|---|---|---|---|---|---|
+| command front end | this one | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
+| page walker | dd813b7, RTL unchanged | 16,106 | +490.6 / +970.1 | +47.5 / +6.7 | 164 | 1,515 | pass | `make pnr-rpa_page_walker` |
+| KV read engine | this one | 40,039 | +411.1 / +610.6 | +54.1 / -6.0 | 253 | 4,907 | fail (BC hold at `partial_data[127]`) | `make pnr-rpa_kv_reader` |
+| score unit, 32 lanes | dd813b7, RTL unchanged | 57,721 | +69.5 / +437.6 | +39.3 / +4.4 | 197 | 1,462 | pass | `make pnr-rpa_score_unit` |
+| softmax | dd813b7, RTL since changed (skid module) | 34,141 | +144.2 / +970.1 | +54.0 / +3.0 | 202 | 4,076 | pass | `make pnr-rpa_softmax` |
+| value accumulator, 32 lanes | dd813b7, RTL since changed (front) | 54,691 | +36.7 / +430.3 | +47.3 / +10.3 | 198 | 1,411 | pass | `make pnr-rpa_value_acc` |
+| merge and write-back | dd813b7, RTL since changed (skid module, W channel) | 39,790 | +201.3 / +543.9 | +83.3 / +32.5 | 204 | 5,378 | pass | `make pnr-rpa_merge_wb` |
 
 ## Known issues
 
