@@ -111,7 +111,7 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.38% | `make top-perf_mult` |
 | score multipliers busy, FP8, d = 64, G = 8 | none | 88.34% (first version 87.7%) | `make top-perf_mult` |
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
-| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow` |
+| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-bus_edges top-numerics_extremes top-rules` |
 | output elements beyond 4 BF16 ulp | none | none | same |
 | standard-cell area, macros excluded | under 50,000 um2 | 44,953 um2 (revision dd813b7, not rerun since) | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +245 ps (revision dd813b7, not rerun since) | `make synth` |
