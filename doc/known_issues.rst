@@ -70,7 +70,10 @@ needs every feature and no known data corruption or hang.
        above about 10^5 the FP32 rounding of the score alone can reach 4
        BF16 ulp, whatever the probability width. The random suites of
        ``make test`` pass the bound, but a vector set rich in such elements
-       would not.
+       would not. The long form of ``top-numerics_extremes``
+       (``+SWEEP=400``, seed 10) has one: a job with a subnormal key scale
+       whose float64 output element is exactly 0.0, where the engine writes
+       -8.3e-7 and the bit-exact model agrees with it.
    * - Proofs cover the reorder buffer and the staging ring only
      - ``make formal`` proves the reorder buffer (4 slots, 2 IDs, 2-beat
        bursts) and the staging ring at full size (slot ownership, placement
