@@ -173,13 +173,14 @@ Every RAM goes through ``rpa_ram_1r1w``. The design has 79 macros.
 Results
 -------
 
-``make synth`` with the settings above gave the figures below. The design
-has 416,281 standard cells and 79 macros. Areas are from the slow-corner
-Liberty, in um2, macros excluded. The allocation of the total is the
-requirement, and those of the units are our own split of it (48,550 um2 in
-all). The column "previous" is the previous release, before the registered
-link readies of the softmax and the merge and write-back unit, and "first
-version" is the first synthesis, before the units were rebuilt for area.
+``make synth`` with the settings above gave the figures below on this
+revision. The design has 415,644 standard cells and 79 macros. Areas are
+from the slow-corner Liberty, in um2, macros excluded. The allocation of
+the total is the requirement, and those of the units are our own split of
+it (48,550 um2 in all). The column "previous" is revision dd813b7, before
+the skid module, the value front rework and the W channel rule, and
+"first version" is the first synthesis, before the units were rebuilt for
+area.
 
 .. list-table::
    :header-rows: 1
@@ -213,48 +214,52 @@ version" is the first synthesis, before the units were rebuilt for area.
      - 3,179
      - 4,117
    * - ``rpa_score_unit``
-     - 139,987
-     - 14,929
+     - 139,685
+     - 14,904
      - 2,737
      - 17,500
-     - 14,924
+     - 14,929
      - 33,820
    * - ``rpa_softmax``
-     - 29,052
-     - 3,283
+     - 28,927
+     - 3,262
      - 789
      - 3,450
-     - 3,189
+     - 3,283
      - 5,058
    * - ``rpa_value_acc``
-     - 170,735
-     - 17,939
-     - 2,853
+     - 170,582
+     - 18,037
+     - 2,896
      - 18,500
-     - 17,935
+     - 17,939
      - 43,313
    * - ``rpa_merge_wb``
-     - 32,048
-     - 3,375
+     - 31,991
+     - 3,374
      - 584
      - 3,300
-     - 3,031
+     - 3,375
      - 14,911
    * - total
-     - 416,281
-     - 44,953
-     - 9,079
+     - 415,644
+     - 45,004
+     - 9,122
      - 50,000
-     - 44,506
+     - 44,953
      - 103,577
 
-The design is 5,047 um2 (10%) under the budget. The merge and write-back
-unit is 75 um2 over its allocation, because of the skid buffer on its
+The design is 4,996 um2 (10%) under the budget. The merge and write-back
+unit is 74 um2 over its allocation, because of the skid buffer on its
 partial link and the job field copies, and the other units are within
 theirs. Setup at the slow corner, before placement, passes with a worst
-slack of +245 ps on data paths and +412 ps from ``rst_n``, so every path
-keeps the 222 ps margin. These figures have no wire parasitics, an ideal
-clock and the 20 ps setup uncertainty of the SDC.
+slack of +273 ps on data paths (in the score unit, from a second-half
+exponent register into the carry-save rows of the lanes) and +415 ps from
+``rst_n``, so every path keeps the 222 ps margin. The value accumulator's
+worst path is now its lane product at +292 ps, where it was +223 ps from
+the front's format flag copy before. These figures have no wire
+parasitics, an ideal clock and the 20 ps setup uncertainty of the SDC. The
+run took 42 minutes and 3.4 GB beside two layouts and the test suite.
 
 ``make synth-unit`` gives each unit alone in its wrapper, where every port
 carries the port delays of the SDC. Some worst paths of these runs start
@@ -379,11 +384,16 @@ revisions of the RTL:
      - C with ``syn/adders.v`` as ``ADDER_MAP_FILE``
      - 44,506
      - +268 ps
-   * - E (current)
+   * - E (revision dd813b7)
      - D with the registered link readies and the constraints of this
        document
      - 44,953
      - +245 ps
+   * - F (current)
+     - E with the skid module, the value front rework and the W channel
+       rule
+     - 45,004
+     - +273 ps
    * - E
      - ``make synth-flat``, every unit flattened
      - 62,830
@@ -609,7 +619,7 @@ Worst paths
 -----------
 
 The ten worst paths with distinct start and end registers, from the
-``make synth`` run. Depth counts cells, buffers included.
+``make synth`` run of this revision. Depth counts cells, buffers included.
 
 .. list-table::
    :header-rows: 1
@@ -617,39 +627,39 @@ The ten worst paths with distinct start and end registers, from the
    * - slack
      - depth
      - from, to
-   * - +245
-     - 55
-     - value accumulator lane multiple to its product (``rpa_value_front.sv``)
-   * - +282
-     - 50
-     - score half flag copy to a lane tree row (``rpa_score_lanes.sv``)
+   * - +273
+     - 44
+     - score second-half flag copy to a lane tree row (``rpa_score_lanes.sv``)
    * - +292
-     - 40
-     - value group reference to an aligned sum (``rpa_value_align.sv``)
-   * - +321
-     - 49
-     - value operand to a pack limit (``rpa_value_front.sv``)
-   * - +347
-     - 45
-     - score negative-lane count to the exact sum (``rpa_score_array.sv``)
-   * - +368
-     - 42
+     - 53
+     - value accumulator lane multiple to its product (``rpa_value_front.sv``)
+   * - +362
+     - 44
      - write-back lane operand to its aligned product (``rpa_wb_lanes.sv``)
-   * - +436
-     - 37
-     - softmax exponent offset to its square (``rpa_softmax_exp.sv``)
-   * - +441
-     - 43
-     - score constant injection to the scale multiplier sum row (``rpa_fp32_mul.sv``)
-   * - +457
+   * - +383
      - 41
+     - score negative-lane count to the exact sum (``rpa_score_array.sv``)
+   * - +393
+     - 41
+     - score constant injection to the scale multiplier sum row (``rpa_fp32_mul.sv``)
+   * - +393
+     - 51
+     - softmax page sum, rounding lane flag to the sum (``rpa_softmax_sum.sv``)
+   * - +394
+     - 13
+     - softmax intake head register to the score skid count (``rpa_skid.sv``)
+   * - +415
+     - 45
+     - value format flag copy to a group reference (``rpa_value_front.sv``)
+   * - +448
+     - 36
+     - softmax exponent offset to its square (``rpa_softmax_exp.sv``)
+   * - +498
+     - 43
      - value rounding flag to a leading-zero count (``rpa_value_round.sv``)
-   * - +466
-     - 50
-     - softmax running-sum update, operand to result (``rpa_fp32_scale_add.sv``)
 
-The table is from the RTL before the rework of the value accumulator's
-front below, and ``make synth`` has not been run since.
+The front's pack limit path (+223 ps on revision dd813b7) and the group
+reference to an aligned sum (+292 ps there) are no longer among them.
 
 Value accumulator front
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -22,13 +22,13 @@ needs every feature and no known data corruption or hang.
        global-routed database), so this one lost at least 44 ps to
        extraction. A second layout with a larger hold margin has not been
        run (see the item on thin BC hold below).
-   * - Layouts and synthesis of this revision are incomplete
+   * - Layouts and gate-level checks of this revision are incomplete
      - The softmax and the merge and write-back unit (skid module, W
        channel rule) and the value accumulator (front paths) changed after
        their layouts, and the page walker and the score unit were last
-       laid out before the tap cell rule of the floorplan. Their rows in the README are of the
-       revision named there. ``make synth`` and ``make gate`` were not run
-       on this revision, so their figures are of that revision too. The
+       laid out before the tap cell rule of the floorplan. Their rows in
+       the README are of revision dd813b7. ``make gate`` was not run on
+       this revision, so its figures are of that revision too. The
        full-width arrays have not been taken through global routing
        (``make pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``).
    * - Partner latency range wider than the unit medians
@@ -49,10 +49,10 @@ needs every feature and no known data corruption or hang.
        write-back unit's own setting (and a setup margin the value
        accumulator's), but needs every layout run again.
    * - Merge and write-back over its area allocation
-     - 3,375 um2 in ``make synth`` against the 3,300 um2 of our own split,
+     - 3,374 um2 in ``make synth`` against the 3,300 um2 of our own split,
        because of the skid buffer of the partial link and the job field
        copies that took the unit's paths from port to port away. The
-       design is 44,953 um2 against 50,000.
+       design is 45,004 um2 against 50,000.
    * - Gate-level checks are zero-delay on one engine and one seed
      - ``make gate`` runs seven jobs of every kind on the synthesized
        netlist and a reset from an unknown state, both zero-delay without

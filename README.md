@@ -113,8 +113,8 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
 | output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-bus_edges top-numerics_extremes top-rules` |
 | output elements beyond 4 BF16 ulp | none | none | same |
-| standard-cell area, macros excluded | under 50,000 um2 | 44,953 um2 (revision dd813b7, not rerun since) | `make synth` |
-| worst setup slack at the slow corner, before placement | at least 222 ps | +245 ps (revision dd813b7, not rerun since) | `make synth` |
+| standard-cell area, macros excluded | under 50,000 um2 | 45,004 um2 | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | +273 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
 | layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end passes, the KV read engine misses BC hold by 6.0 ps, and the other rows are of revision dd813b7 (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
