@@ -966,11 +966,11 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. The front end and the KV read engine were laid out on this
-revision, with the tap cell rule of the floorplan. The other five rows
-are of revision dd813b7, before that rule, and the softmax, the value
+pnr-<unit>``. The front end, the KV read engine and the softmax were laid
+out on this revision, with the tap cell rule of the floorplan. The other
+four rows are of revision dd813b7, before that rule, and the value
 accumulator and the merge and write-back unit have changed since (the
-skid module, the value front and the W channel rule). Slacks are in ps
+value front, the skid module and the W channel rule). Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
 column gives the insertion delay at WC after extraction in ps: minimum,
@@ -1070,19 +1070,19 @@ result.
      - 15.7 GB
      - pass
    * - ``rpa_softmax``
-     - 34,141
-     - 8,844
+     - 33,890
+     - 8,798
      - 44.0%
-     - +144.2
-     - +970.1
-     - +54.0
-     - +3.0
+     - +202.7
+     - +989.0
+     - +54.2
+     - +1.7
      - 0
      - 0
-     - 180/202/230/204
-     - 4,076
-     - 0.93 h
-     - 8.8 GB
+     - 183/201/230/199
+     - 4,181
+     - 2.81 h
+     - 8.0 GB
      - pass
    * - ``rpa_value_acc`` (32 lanes)
      - 54,691
@@ -1144,9 +1144,11 @@ Constraints.
   and peaked at 15.7 GB. A first attempt beside other layouts had been
   stopped by the kernel at 14 GB. WC setup is the tightest of the units
   whose repair aims at zero.
-- Softmax. The detailed router went from 5,692 violations after its first
-  pass to none with four threads, beside the merge and write-back unit.
-  BC hold ends at +3.0 ps, the least of the units that pass.
+- Softmax, this revision, with the skid module. It passes with the
+  least BC hold margin of the units, +1.7 ps, and WC setup rose from
+  +144.2 to +202.7 ps. IR drop is 1.6 mV at worst. Its run was paused for
+  30 minutes while the reader's detailed router needed the memory, and
+  the run time of 2.81 hours includes that pause.
 - Merge and write-back. The first run, at the 40 ps hold margin, routed
   cleanly (8,076 violations after the first pass, none at the end) and
   met setup at both corners and hold at WC, but ended at -3.6 ps of hold

@@ -23,10 +23,10 @@ needs every feature and no known data corruption or hang.
        extraction. A second layout with a larger hold margin has not been
        run (see the item on thin BC hold below).
    * - Layouts of this revision are incomplete
-     - The softmax and the merge and write-back unit (skid module, W
-       channel rule) and the value accumulator (front paths) changed after
-       their layouts, and the page walker and the score unit were last
-       laid out before the tap cell rule of the floorplan. Their rows in
+     - The merge and write-back unit (skid module, W channel rule) and
+       the value accumulator (front paths) changed after their layouts,
+       and the page walker and the score unit were last laid out before
+       the tap cell rule of the floorplan. Their rows in
        the README are of revision dd813b7. The full-width arrays have not been taken through global routing
        (``make pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``).
    * - Partner latency range wider than the unit medians

@@ -116,7 +116,7 @@ are needed; `.ci/run` installs the Python package.
 | standard-cell area, macros excluded | under 50,000 um2 | 45,004 um2 | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +273 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end passes, the KV read engine misses BC hold by 6.0 ps, and the other rows are of revision dd813b7 (table below) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end and the softmax pass, the KV read engine misses BC hold by 6.0 ps, and the other rows are of revision dd813b7 (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
@@ -150,7 +150,7 @@ floorplan, and stand until their units are laid out again.
 | page walker | dd813b7, RTL unchanged | 16,106 | +490.6 / +970.1 | +47.5 / +6.7 | 164 | 1,515 | pass | `make pnr-rpa_page_walker` |
 | KV read engine | this one | 40,039 | +411.1 / +610.6 | +54.1 / -6.0 | 253 | 4,907 | fail (BC hold at `partial_data[127]`) | `make pnr-rpa_kv_reader` |
 | score unit, 32 lanes | dd813b7, RTL unchanged | 57,721 | +69.5 / +437.6 | +39.3 / +4.4 | 197 | 1,462 | pass | `make pnr-rpa_score_unit` |
-| softmax | dd813b7, RTL since changed (skid module) | 34,141 | +144.2 / +970.1 | +54.0 / +3.0 | 202 | 4,076 | pass | `make pnr-rpa_softmax` |
+| softmax | this one | 33,890 | +202.7 / +989.0 | +54.2 / +1.7 | 201 | 4,181 | pass | `make pnr-rpa_softmax` |
 | value accumulator, 32 lanes | dd813b7, RTL since changed (front) | 54,691 | +36.7 / +430.3 | +47.3 / +10.3 | 198 | 1,411 | pass | `make pnr-rpa_value_acc` |
 | merge and write-back | dd813b7, RTL since changed (skid module, W channel) | 39,790 | +201.3 / +543.9 | +83.3 / +32.5 | 204 | 5,378 | pass | `make pnr-rpa_merge_wb` |
 
