@@ -38,9 +38,10 @@ needs every feature and no known data corruption or hang.
      - Global routing estimates the clock wires slower than they extract,
        so a path from a register to an output port loses 30 to 45 ps of
        hold slack at BC after extraction, and nothing repairs hold after
-       detailed routing. Six units end between +3.0 and +16.0 ps of BC
-       hold at a 40 ps repair margin, and the merge and write-back unit
-       needed a 70 ps margin after its first layout ended at -3.6 ps. A
+       detailed routing. The units that pass end between +1.7 and +16.0 ps
+       of BC hold at a 40 ps repair margin, the KV read engine of this
+       revision ends at -6.0 ps, and the merge and write-back unit needed
+       a 70 ps margin after its first layout ended at -3.6 ps. A
        hold repair on the extracted parasitics after routing, which the
        flow does not run, would remove the dependence on the margin. One
        larger hold margin for every unit would also replace the merge and
