@@ -1,4 +1,4 @@
-// Skid buffer rules: the registered ready follows the room, and the buffer keeps its count.
+// Skid buffer rules: the registered ready follows the room of the buffer.
 module rpa_skid_chk #(
     parameter int unsigned Depth = 2,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
@@ -9,20 +9,16 @@ module rpa_skid_chk #(
     input logic                  in_valid,
     input logic                  in_ready,
     input logic                  out_valid,
-    input logic                  out_ready,
     input logic [CountWidth-1:0] count
 );
 
   logic full;
   logic push;
-  logic pop;
   logic started;  // second cycle out of reset or later
   logic close_q;
-  logic [CountWidth-1:0] count_expected;
 
   assign full = count == CountWidth'(Depth);
   assign push = in_valid && in_ready;
-  assign pop  = out_valid && out_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -30,8 +26,7 @@ module rpa_skid_chk #(
     end else begin
       started <= 1'b1;
     end
-    close_q        <= close;
-    count_expected <= count + CountWidth'(push) - CountWidth'(pop);
+    close_q <= close;
   end
 
   // READY AND ROOM
@@ -51,17 +46,9 @@ module rpa_skid_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_ready));
 
   // COUNT
-  // A depth of 2^n - 1 fills the count field, so the range check has nothing to test.
-  if (Depth + 1 < (1 << CountWidth)) begin : g_range
-    count_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
-  end
-
+  // The range and the tracking of the count are checked on the inner FIFO.
   valid_when_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0));
-
-  count_tracks_ports :
-  assert property (@(posedge clk) disable iff (!rst_n) started |-> count == count_expected);
 
 endmodule
 
@@ -74,6 +61,5 @@ bind rpa_skid rpa_skid_chk #(
     .in_valid (in_valid),
     .in_ready (in_ready),
     .out_valid(out_valid),
-    .out_ready(out_ready),
     .count    (count)
 );
