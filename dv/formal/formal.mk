@@ -1,13 +1,11 @@
-.PHONY: formal-rob formal-stage
-
 SBY ?= sby
 
-FORMAL_TESTS += formal-rob formal-stage
+FORMAL_PROOFS := rob stage ar wb apb queue
+FORMAL_TESTS  += $(addprefix formal-,$(FORMAL_PROOFS))
 
-formal-rob:
-	mkdir -p $(BUILD)/formal
-	cd dv/formal/rob && $(SBY) -f --prefix $(abspath $(BUILD))/formal/rob rob.sby
+.PHONY: $(addprefix formal-,$(FORMAL_PROOFS))
 
-formal-stage:
+# make formal-wb
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal/stage && $(SBY) -f --prefix $(abspath $(BUILD))/formal/stage stage.sby
+	cd dv/formal/$* && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
