@@ -533,6 +533,8 @@ def main():
     parser.add_argument("--output", type=Path, default=TABLE)
     parser.add_argument("--files", nargs="+", default=None,
                         help="draw only from these RTL files, for a later draw over changed files")
+    parser.add_argument("--test", default=None,
+                        help="the make target that must catch the drawn rows, for a draw over proved files")
     parser.add_argument("--list", action="store_true", help="print the candidate pool only")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows whose line is gone and follow lines that moved")
@@ -573,6 +575,9 @@ def main():
 
     first = max((int(row["id"][1:]) for row in rows), default=0) + 1
     scope = f", files {' '.join(sorted(args.files))}" if args.files else ""
+    if args.test:
+        scope += f", test {args.test}"
+        fresh = [dict(row, test=args.test) for row in fresh]
     header.append(f"# draw {number}: seed \"{seed}\", {len(fresh)} rows from M{first:02d}{scope}")
     for n, row in enumerate(fresh, start=first):
         rows.append(dict(row, id=f"M{n:02d}", status=""))

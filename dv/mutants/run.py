@@ -82,6 +82,24 @@ def built(build):
     return False
 
 
+# A proof run counts only where every task of the target decided. A
+# counterexample of a prove or bmc task kills. A cover task that fails is no
+# kill, because a mutant that only starves a cover point breaks no property.
+def formal_outcome(build):
+    tasks = []
+    for status in (build / "formal").glob("*/status"):
+        config = (status.parent / "config.sby").read_text()
+        cover = any(line.split() == ["mode", "cover"] for line in config.splitlines())
+        tasks.append((status.read_text().split()[0], cover))
+    if not tasks or any(word == "ERROR" for word, _ in tasks):
+        return "no build"
+    if any(word == "FAIL" and not cover for word, cover in tasks):
+        return "killed"
+    if all(word == "PASS" for word, _ in tasks):
+        return "survived"
+    return "undecided"
+
+
 def run_mutant(row, build_root, timeout):
     dest = build_root / "mutants" / row["id"]
     copy_tree(dest)
@@ -101,6 +119,8 @@ def run_mutant(row, build_root, timeout):
             process.wait()
             return "timeout"
 
+    if row["test"].startswith("formal-"):
+        return formal_outcome(build)
     if not built(build):
         return "no build"
     return "killed" if status != 0 else "survived"
@@ -158,7 +178,8 @@ def main():
     results = {row["id"]: outcome for row, outcome in zip(rows, outcomes)}
 
     # SUMMARY
-    # A time-out is no kill, so it fails the run like a survivor.
+    # A time-out or an undecided proof is no kill, so it fails the run like a
+    # survivor.
     summary = build_root / "mutants" / "summary.tsv"
     summary.parent.mkdir(parents=True, exist_ok=True)
     with open(summary, "w") as table:
@@ -175,9 +196,9 @@ def main():
         listed = row["id"] in open_survivors
         note = " (waived)" if waived else " (known issue)" if listed else ""
         print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{result}{note}")
-        if result in ("survived", "timeout") and listed:
+        if result in ("survived", "timeout", "undecided") and listed:
             print(f"KNOWN ISSUE {row['id']} survives: {open_survivors[row['id']]}")
-        elif result in ("survived", "timeout") and not waived:
+        elif result in ("survived", "timeout", "undecided") and not waived:
             failed.append(row["id"])
         if result in ("no build", "line gone"):
             print(f"{row['id']}: {result}, the row must leave the table")
