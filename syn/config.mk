@@ -91,6 +91,14 @@ ifeq ($(RPA_UNIT),rpa_merge_wb)
   export HOLD_SLACK_MARGIN = 70
 endif
 
+# The reader's partial queue drives partial_data through one AOI cell and the
+# output buffer. That path had 38.2 ps of BC hold slack after global routing
+# at the 40 ps margin and -6.0 ps after extraction, so the reader is repaired
+# to 70 ps as well.
+ifeq ($(RPA_UNIT),rpa_kv_reader)
+  export HOLD_SLACK_MARGIN = 70
+endif
+
 # The front end's hold repair needs more new buffers than the resizer's
 # default cap allows (syn/hold_buffers.tcl).
 ifeq ($(RPA_UNIT),rpa_cmd_frontend)
