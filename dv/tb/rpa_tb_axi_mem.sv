@@ -90,6 +90,7 @@ module rpa_tb_axi_mem
   longint       next_order = 0;
   longint       shown_order = -1;  // burst whose beat is on R, -1 for none
   longint       locked_order = -1;  // burst that keeps R without interleaving
+  longint       error_order = -1;  // last accepted burst that answers with an error
   int           writes_open = 0;  // AW taken, B not yet taken
   bit           ar_waiting = 0;  // arvalid high and not yet taken
   bit           aw_waiting = 0;
@@ -121,6 +122,11 @@ module rpa_tb_axi_mem
       reads.push_back('{order: next_order, id: int'(arid), addr: longint'(araddr), beats: beats,
                       sent: 0, job: job, resp: resp, error_beat: tb_port_ar_error_beat(Port),
                       ready_at: cycle + cfg.read_latency});
+      if (resp != 0) begin
+        error_order = next_order;
+        cfg.error_ar_id = int'(arid);
+        cfg.error_ars++;
+      end
       next_order++;
       if (reads.size() > MaxReadBursts)
         tb_error($sformatf("port %0d: %0d read bursts outstanding", Port, reads.size()));
@@ -158,7 +164,7 @@ module rpa_tb_axi_mem
       foreach (reads[i])
       if (!seen[reads[i].id]) begin
         seen[reads[i].id] = 1'b1;
-        if (cycle >= reads[i].ready_at) candidates.push_back(i);
+        if (cycle >= reads[i].ready_at && !cfg.hold_read_ids[reads[i].id]) candidates.push_back(i);
       end
       if (candidates.size() > 0)
         pick = cfg.reorder ? candidates[$urandom_range(candidates.size()-1, 0)] : candidates[0];
@@ -177,6 +183,17 @@ module rpa_tb_axi_mem
       shown_order = burst.order;
       if (!cfg.interleave) locked_order = burst.order;
     end
+  endtask
+
+  task automatic count_reads();
+    cfg.error_burst_open = 1'b0;
+    cfg.reads_before_error = 0;
+    cfg.reads_after_error = 0;
+    if (error_order < 0) return;
+    foreach (reads[i])
+      if (reads[i].order < error_order) cfg.reads_before_error++;
+      else if (reads[i].order > error_order) cfg.reads_after_error++;
+      else cfg.error_burst_open = 1'b1;
   endtask
 
   // AW CHANNEL
@@ -263,6 +280,8 @@ module rpa_tb_axi_mem
   endtask
 
   // B CHANNEL
+  // A b_credit of zero holds B, so that a test can release one response
+  // into a cycle of its choice.
   task automatic send_write_response();
     if (bvalid && bready) begin
       if (cfg.log_events) cfg.b_cycles.push_back(cycle_count);
@@ -270,8 +289,10 @@ module rpa_tb_axi_mem
       void'(responses.pop_front());
       writes_open--;
       cfg.writes_outstanding = writes_open;
+      if (cfg.b_credit > 0) cfg.b_credit--;
     end
-    if (responses.size() > 0 && cycle >= responses[0].due) begin
+    cfg.b_queued = responses.size();
+    if (responses.size() > 0 && cycle >= responses[0].due && cfg.b_credit != 0) begin
       bvalid <= 1'b1;
       bid <= IdWidth'(responses[0].id);
       bresp <= 2'(responses[0].resp);
@@ -290,6 +311,7 @@ module rpa_tb_axi_mem
       responses.delete();
       shown_order  = -1;
       locked_order = -1;
+      error_order  = -1;
       writes_open  = 0;
       ar_waiting   = 1'b0;
       aw_waiting   = 1'b0;
@@ -300,6 +322,8 @@ module rpa_tb_axi_mem
       w_done    = 0;
       cfg.writes_outstanding = 0;
       cfg.w_in_burst = 1'b0;
+      cfg.b_queued = 0;
+      count_reads();
       arready <= 1'b0;
       rvalid  <= 1'b0;
       awready <= 1'b0;
@@ -313,6 +337,7 @@ module rpa_tb_axi_mem
       take_write_beat();
       write_order();
       send_write_response();
+      count_reads();
     end
   end
 
@@ -329,6 +354,8 @@ module rpa_tb_axi_mem
       cfg.reset_checked++;
       if (rst_n_before) begin
         cfg.reset_entries++;
+        cfg.reset_edge = cycle_count;
+        cfg.bvalid_at_reset = bvalid;
         cfg.valids_at_reset = valids_before;
       end
       if (arvalid || rready || awvalid || wvalid || bready) cfg.reset_driven++;

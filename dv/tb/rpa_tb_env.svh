@@ -28,10 +28,12 @@ class rpa_tb_env;
     port[copy].interleave = 1'b0;
     port[copy].hold_reads = 1'b0;
     port[copy].hold_responses = 1'b0;
+    port[copy].hold_read_ids = '0;
     port[copy].aw_ready_pct = 100;
     port[copy].w_ready_pct = 100;
     port[copy].b_delay_min = 0;
     port[copy].b_delay_max = 0;
+    port[copy].b_credit = -1;
     port[copy].read_latency = 200;
   endfunction
 
@@ -42,10 +44,12 @@ class rpa_tb_env;
     port[copy].interleave = 1'b1;
     port[copy].hold_reads = 1'b0;
     port[copy].hold_responses = 1'b0;
+    port[copy].hold_read_ids = '0;
     port[copy].aw_ready_pct = rand_range(30, 100);
     port[copy].w_ready_pct = rand_range(30, 100);
     port[copy].b_delay_min = 0;
     port[copy].b_delay_max = rand_range(0, 40);
+    port[copy].b_credit = -1;
     port[copy].read_latency = chance(50) ? 200 : rand_range(1, 60);
   endfunction
 

@@ -8,6 +8,7 @@ interface rpa_tb_port_cfg_if;
   bit     interleave = 0;  // switch ID between beats of one burst
   bit     hold_reads = 0;  // keep arready low
   bit     hold_responses = 0;  // keep rvalid low once the shown beat is taken
+  bit [7:0] hold_read_ids = '0;  // IDs whose bursts may not start on R
 
   // WRITE CHANNELS
   int     aw_ready_pct = 100;
@@ -15,6 +16,7 @@ interface rpa_tb_port_cfg_if;
   int     b_delay_min = 0;
   int     b_delay_max = 0;
   int     aw_hold = 0;  // 1 awready low until the burst's first W beat is valid, 2 until its wlast is taken
+  int     b_credit = -1;  // B responses still allowed out, -1 for no limit
 
   // STATISTICS
   longint r_beats = 0;
@@ -24,6 +26,20 @@ interface rpa_tb_port_cfg_if;
   bit     w_in_burst = 0;  // a W beat without wlast has been taken
   int     writes_outstanding = 0;  // AW taken, B not yet taken
   int     max_writes_outstanding = 0;
+  int     b_queued = 0;  // responses with their last W beat taken, waiting for B
+
+  // ERROR BURST
+  // The last accepted read burst that answers with an error, and the bursts
+  // issued before and after it that are still open.
+  longint error_ars = 0;
+  int     error_ar_id = -1;
+  bit     error_burst_open = 0;
+  int     reads_before_error = 0;
+  int     reads_after_error = 0;
+
+  // LAST RESET
+  longint reset_edge = -1;  // cycle_count at its first edge
+  bit     bvalid_at_reset = 0;  // bvalid in the cycle ending at that edge
 
   // PORT RULES
   // The counts are kept always. An early W beat is an error only with

@@ -108,6 +108,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_modes.svh"
   `include "rpa_test_error_points.svh"
   `include "rpa_test_error_soak.svh"
+  `include "rpa_test_error_reset.svh"
   `include "rpa_test_bus_edges.svh"
   `include "rpa_test_numerics_extremes.svh"
   `include "rpa_test_rules.svh"
@@ -130,6 +131,7 @@ package rpa_tb_tests_pkg;
     rpa_test_modes_pairs modes_pairs;
     rpa_test_error_points error_points;
     rpa_test_error_soak error_soak;
+    rpa_test_error_reset error_reset;
     rpa_test_bus_edges bus_edges;
     rpa_test_numerics_extremes numerics_extremes;
     rpa_test_rules rules;
@@ -201,6 +203,22 @@ package rpa_tb_tests_pkg;
       "error_soak": begin
         error_soak = new(env);
         return error_soak;
+      end
+      "error_reset_read": begin
+        error_reset = new(env, '{"read"});
+        return error_reset;
+      end
+      "error_reset_write": begin
+        error_reset = new(env, '{"write"});
+        return error_reset;
+      end
+      "error_reset_irq": begin
+        error_reset = new(env, '{"irq"});
+        return error_reset;
+      end
+      "error_reset_descriptor": begin
+        error_reset = new(env, '{"descriptor"});
+        return error_reset;
       end
       "bus_edges": begin
         bus_edges = new(env);
