@@ -82,6 +82,7 @@ module rpa_merge_wb_chk
   logic w_fire;
   logic b_fire;
   logic [OpenWidth-1:0] open_bursts;
+  logic [OpenWidth-1:0] open_requests;
   logic [7:0] burst_len[TrackDepth];
   logic [TrackWidth-1:0] len_head;
   logic [TrackWidth-1:0] len_tail;
@@ -189,16 +190,21 @@ module rpa_merge_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
 
   // OUTSTANDING BURSTS
+  // The limit is counted from the first cycle of each AW request, as the
+  // master counts it, which is stricter than counting from the handshake.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_bursts <= '0;
+      open_bursts   <= '0;
+      open_requests <= '0;
     end else begin
-      open_bursts <= open_bursts + OpenWidth'(aw_fire) - OpenWidth'(b_fire);
+      open_bursts   <= open_bursts + OpenWidth'(aw_fire) - OpenWidth'(b_fire);
+      open_requests <= open_requests + OpenWidth'(aw_request) - OpenWidth'(b_fire);
     end
   end
 
   outstanding_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) open_bursts <= OpenWidth'(MaxWriteBursts));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_requests <= OpenWidth'(MaxWriteBursts));
 
   b_only_when_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> open_bursts != '0);

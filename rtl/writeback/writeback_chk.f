@@ -1,1 +1,2 @@
 rpa_merge_wb_chk.sv
+rpa_wb_axi_chk.sv
