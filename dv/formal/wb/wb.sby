@@ -5,7 +5,7 @@ bmc
 
 [options]
 prove: mode prove
-prove: depth 1
+prove: depth 6
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
