@@ -8,16 +8,25 @@ module rpa_cmd_frontend_chk
     input logic rst_n,
 
     // APB
-    input logic        psel,
-    input logic        penable,
-    input logic        pwrite,
-    input logic [31:0] prdata,
-    input logic        pready,
-    input logic        pslverr,
-    input logic        irq,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [ApbAddrWidth-1:2] word,  // paddr without its byte bits
+    input logic [             3:0] pstrb,
+    input logic [            31:0] prdata,
+    input logic                    pready,
+    input logic                    pslverr,
+    input logic                    irq,
+
+    // STAGING
+    input desc_t      staged,
+    input logic       staged_error,
+    input logic [1:0] irq_enable,
 
     // RING
     input logic [CountWidth-1:0] count,
+    input tag_t                  head,
+    input tag_t                  tail,
     input logic [CountWidth-1:0] read_backlog,
     input logic [CountWidth-1:0] compute_backlog,
     input logic                  doorbell,
@@ -133,6 +142,157 @@ module rpa_cmd_frontend_chk
   done_report_known :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !$isunknown({done_err, done_nan}));
 
+  // ACCESS DECODE
+  logic        first;
+  logic [11:0] address;
+  logic        mapped;
+  logic        writable;
+  logic        write_accepted;
+  logic        doorbell_write;
+  logic        retire_write;
+  logic        expected_error;
+
+  assign first   = psel && penable && !pready;
+  assign address = {word, 2'b00};
+
+  always_comb begin
+    mapped   = 1'b1;
+    writable = 1'b0;
+    if (address inside {12'h000, 12'h004, 12'h018, 12'h020, 12'h024, 12'h028}) ;
+    else if (address inside {12'h008, 12'h00C, 12'h010, 12'h014, 12'h02C}) writable = 1'b1;
+    else if (address >= 12'h040 && address <= 12'h090) writable = 1'b1;
+    else if (!(address >= 12'h100 && address <= 12'h13C)) mapped = 1'b0;
+  end
+
+  assign write_accepted = first && pwrite && writable && pstrb == 4'b1111;
+  assign doorbell_write = write_accepted && address == 12'h008;
+  assign retire_write   = write_accepted && address == 12'h00C;
+  assign expected_error = !mapped || (pwrite && writable && pstrb != 4'b1111)
+      || (doorbell_write && count == CountWidth'(QueueDepth))
+      || (retire_write && (count == '0 || !head_done));
+
+  // WAIT STATE
+  pready_after_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) first |=> pready);
+
+  no_back_to_back_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  first_cycle_after_setup_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable ##1 psel && penable
+      |-> !pready);
+
+  first_cycle_after_reset_waits :
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> !pready);
+
+  // ERROR RESPONSE
+  pslverr_as_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) first |=> pslverr == $past(expected_error));
+
+  // REFUSED AND READ-ONLY ACCESSES
+  no_change_without_accepted_write :
+  assert property (@(posedge clk) disable iff (!rst_n) first && !write_accepted
+      |=> $stable({staged, irq_enable, count, head, tail}));
+
+  queue_empty_after_reset :
+  assert property (@(posedge clk) !rst_n |=> count == '0 && head == '0 && tail == '0);
+
+  // OCCUPANCY
+  doorbell_only_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) doorbell |-> doorbell_write);
+
+  doorbell_taken_unless_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      doorbell_write && count != CountWidth'(QueueDepth) |-> doorbell);
+
+  retire_only_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> retire_write);
+
+  retire_taken_when_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_write && count != '0 && head_done |-> retire);
+
+  count_is_pushes_less_pops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> count == $past(count + CountWidth'(doorbell) - CountWidth'(retire)));
+
+  // DISPATCH ORDER
+  // Every job that passes its checks is kept in two scoreboards, one for each side, and each
+  // handshake must carry the oldest one with the fields that side keeps.
+  localparam int unsigned BoardWidth = TagWidth + $bits(desc_t);
+
+  logic [BoardWidth-1:0] read_board    [QueueDepth];
+  logic [BoardWidth-1:0] compute_board [QueueDepth];
+  tag_t                  read_first;
+  tag_t                  read_last;
+  tag_t                  compute_first;
+  tag_t                  compute_last;
+  logic [CountWidth-1:0] read_waiting;
+  logic [CountWidth-1:0] compute_waiting;
+  logic                  taken;
+  logic                  active_q;
+  logic                  started;
+  desc_t                 read_part;
+  desc_t                 compute_part;
+
+  assign taken   = read_valid && read_ready;
+  assign started = active && !active_q;
+
+  always_comb begin
+    read_part            = staged;
+    read_part.irq_en     = 1'b0;
+    read_part.k_scale    = '0;
+    read_part.v_scale    = '0;
+    read_part.out_addr   = '0;
+    compute_part         = '0;
+    compute_part.op      = staged.op;
+    compute_part.fmt     = staged.fmt;
+    compute_part.dim128  = staged.dim128;
+    compute_part.heads   = staged.heads;
+    compute_part.k_scale = staged.k_scale;
+    compute_part.v_scale = staged.v_scale;
+    compute_part.out_addr = staged.out_addr;
+    compute_part.part_count = staged.part_count;
+  end
+
+  always_ff @(posedge clk) begin
+    active_q <= active && rst_n;
+    if (!rst_n) begin
+      read_first      <= '0;
+      read_last       <= '0;
+      compute_first   <= '0;
+      compute_last    <= '0;
+      read_waiting    <= '0;
+      compute_waiting <= '0;
+    end else begin
+      if (doorbell && !staged_error) begin
+        read_board[read_last]       <= {tail, read_part};
+        compute_board[compute_last] <= {tail, compute_part};
+        read_last                   <= read_last + 1'b1;
+        compute_last                <= compute_last + 1'b1;
+      end
+      if (taken) read_first <= read_first + 1'b1;
+      if (started) compute_first <= compute_first + 1'b1;
+      read_waiting <= read_waiting + CountWidth'(doorbell && !staged_error) - CountWidth'(taken);
+      compute_waiting <= compute_waiting + CountWidth'(doorbell && !staged_error)
+          - CountWidth'(started);
+    end
+  end
+
+  read_dispatch_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> read_waiting != '0);
+
+  read_dispatch_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken |-> {read_tag, read_desc} == read_board[read_first]);
+
+  compute_start_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> compute_waiting != '0);
+
+  compute_start_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started |-> {compute_tag, compute_desc} == compute_board[compute_first]);
+
 endmodule
 
 bind rpa_cmd_frontend rpa_cmd_frontend_chk u_cmd_frontend_chk (
@@ -141,11 +301,18 @@ bind rpa_cmd_frontend rpa_cmd_frontend_chk u_cmd_frontend_chk (
     .psel            (psel),
     .penable         (penable),
     .pwrite          (pwrite),
+    .word            (paddr[ApbAddrWidth-1:2]),
+    .pstrb           (pstrb),
     .prdata          (prdata),
     .pready          (pready),
     .pslverr         (pslverr),
     .irq             (irq),
+    .staged          (staged),
+    .staged_error    (staged_error),
+    .irq_enable      (u_regs.irq_enable),
     .count           (count),
+    .head            (head),
+    .tail            (tail),
     .read_backlog    (read_backlog),
     .compute_backlog (compute_backlog),
     .doorbell        (doorbell),
