@@ -286,7 +286,7 @@ module rpa_cmd_frontend_queue_formal
   // INDUCTIVE INVARIANTS
   // The read range holds the entries that the read pointer has not yet passed, and the compute
   // range those that are not yet done. Both end at the tail, the read range inside the compute
-  // range. With these asserted too, every property above is inductive at a small depth.
+  // range. Only the prove task asserts these, as strengthening for k-induction.
   localparam int unsigned ReadMarkBit = 269;  // WIN_BEGIN bit 0 in a read store word
   localparam int unsigned ComputeMarkBit = 77;  // K_SCALE bit 0 in a compute store word
 
