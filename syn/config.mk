@@ -91,17 +91,6 @@ ifeq ($(RPA_UNIT),rpa_merge_wb)
   export HOLD_SLACK_MARGIN = 70
 endif
 
-# The reader's partial queue drives partial_data through one AOI cell and the
-# output buffer. That path had 38.2 ps of BC hold slack after global routing
-# at the 40 ps margin and -6.0 ps after extraction, so the reader is repaired
-# to 70 ps as well. At that margin the hold repair after clock tree synthesis
-# reached the carry net of an adder cell (syn/adder_nets.tcl).
-ifeq ($(RPA_UNIT),rpa_kv_reader)
-  export HOLD_SLACK_MARGIN    = 70
-  export PRE_CTS_TCL          = $(RPA_ROOT)/syn/adder_nets.tcl
-  export PRE_GLOBAL_ROUTE_TCL = $(RPA_ROOT)/syn/adder_nets.tcl
-endif
-
 # The front end's hold repair needs more new buffers than the resizer's
 # default cap allows (syn/hold_buffers.tcl).
 ifeq ($(RPA_UNIT),rpa_cmd_frontend)
