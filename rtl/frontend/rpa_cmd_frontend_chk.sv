@@ -12,6 +12,7 @@ module rpa_cmd_frontend_chk
     input logic                    penable,
     input logic                    pwrite,
     input logic [ApbAddrWidth-1:2] word,  // paddr without its byte bits
+    input logic [            31:0] pwdata,
     input logic [             3:0] pstrb,
     input logic [            31:0] prdata,
     input logic                    pready,
@@ -171,6 +172,94 @@ module rpa_cmd_frontend_chk
       || (doorbell_write && count == CountWidth'(QueueDepth))
       || (retire_write && (count == '0 || !head_done));
 
+  // STAGING SHADOW
+  localparam int unsigned StagingWords = 21;
+
+  logic [StagingWords-1:0][31:0] shadow;
+  logic                          staging_write;
+  logic [                   4:0] staging_word;
+  logic [                  31:0] staging_mask;
+
+  assign staging_write = write_accepted && address >= 12'h040 && address <= 12'h090;
+  assign staging_word  = 5'((address - 12'h040) >> 2);
+
+  always_comb begin
+    case (staging_word)
+      5'd0:                                     staging_mask = 32'h010F_FF33;
+      5'd5, 5'd7, 5'd9, 5'd14, 5'd16, 5'd18:    staging_mask = 32'h0000_00FF;
+      5'd19:                                    staging_mask = 32'h0000_001F;
+      default:                                  staging_mask = 32'hFFFF_FFFF;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) shadow <= '0;
+    else if (staging_write) shadow[staging_word] <= pwdata & staging_mask;
+  end
+
+  // EXPECTED DESCRIPTOR
+  desc_t      expected_desc;
+  logic       expected_bad;
+  logic [1:0] cfg_op;
+  logic [1:0] cfg_fmt;
+  logic [7:0] cfg_head_dim;
+  logic [3:0] cfg_heads;
+
+  assign cfg_op       = shadow[0][1:0];
+  assign cfg_fmt      = shadow[0][5:4];
+  assign cfg_head_dim = shadow[0][15:8];
+  assign cfg_heads    = shadow[0][19:16];
+
+  always_comb begin
+    expected_desc.op          = op_e'(cfg_op);
+    expected_desc.fmt         = fmt_e'(cfg_fmt);
+    expected_desc.dim128      = (cfg_head_dim == 8'd128);
+    expected_desc.heads       = cfg_heads;
+    expected_desc.irq_en      = shadow[0][24];
+    expected_desc.tok_begin   = shadow[1];
+    expected_desc.tok_end     = shadow[2];
+    expected_desc.win_begin   = shadow[3];
+    expected_desc.bt_addr     = {shadow[5][7:0], shadow[4]};
+    expected_desc.k_base      = {shadow[7][7:0], shadow[6]};
+    expected_desc.v_base      = {shadow[9][7:0], shadow[8]};
+    expected_desc.page_stride = shadow[10];
+    expected_desc.k_scale     = shadow[11];
+    expected_desc.v_scale     = shadow[12];
+    expected_desc.q_addr      = {shadow[14][7:0], shadow[13]};
+    expected_desc.out_addr    = {shadow[16][7:0], shadow[15]};
+    expected_desc.part_addr   = {shadow[18][7:0], shadow[17]};
+    expected_desc.part_count  = shadow[19][4:0];
+    expected_desc.part_stride = shadow[20];
+  end
+
+  always_comb begin
+    expected_bad = (cfg_op == 2'd3) || (cfg_fmt > 2'd1)
+        || (cfg_head_dim != 8'd64 && cfg_head_dim != 8'd128)
+        || (cfg_heads == 4'd0) || (cfg_heads > 4'd8);
+    if (cfg_op == 2'd0 || cfg_op == 2'd1) begin
+      if (expected_desc.tok_end < expected_desc.tok_begin) expected_bad = 1'b1;
+      if (expected_desc.bt_addr[7:0] != '0 || expected_desc.k_base[7:0] != '0) expected_bad = 1'b1;
+      if (expected_desc.v_base[7:0] != '0 || expected_desc.page_stride[7:0] != '0)
+        expected_bad = 1'b1;
+      if (expected_desc.q_addr[6:0] != '0) expected_bad = 1'b1;
+    end
+    if ((cfg_op == 2'd0 || cfg_op == 2'd2) && expected_desc.out_addr[6:0] != '0)
+      expected_bad = 1'b1;
+    if (cfg_op == 2'd1 && expected_desc.out_addr[7:0] != '0) expected_bad = 1'b1;
+    if (cfg_op == 2'd2) begin
+      if (expected_desc.part_count == '0 || expected_desc.part_count > 5'd16) expected_bad = 1'b1;
+      if (expected_desc.part_addr[7:0] != '0 || expected_desc.part_stride[7:0] != '0)
+        expected_bad = 1'b1;
+    end
+  end
+
+  // DOORBELL PUSH
+  staged_is_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) doorbell |-> staged == expected_desc);
+
+  staged_error_is_check :
+  assert property (@(posedge clk) disable iff (!rst_n) doorbell |-> staged_error == expected_bad);
+
   // WAIT STATE
   pready_after_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) first |=> pready);
@@ -302,6 +391,7 @@ bind rpa_cmd_frontend rpa_cmd_frontend_chk u_cmd_frontend_chk (
     .penable         (penable),
     .pwrite          (pwrite),
     .word            (paddr[ApbAddrWidth-1:2]),
+    .pwdata          (pwdata),
     .pstrb           (pstrb),
     .prdata          (prdata),
     .pready          (pready),

@@ -4,7 +4,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+# Depth 8 lets the base case reach two staging writes and a doorbell, which a fault
+# in a descriptor check needs before it can show.
+prove: depth 8
 cover: mode cover
 cover: depth 60
 

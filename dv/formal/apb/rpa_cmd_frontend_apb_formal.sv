@@ -124,6 +124,7 @@ module rpa_cmd_frontend_apb_formal
 
   // DESIGN STATE
   logic        [StagingWords-1:0][31:0] stage;
+  logic        [StagingWords-1:0][31:0] shadow;  // staging words as the accepted writes left them
   logic        [    CountWidth-1:0]     count;
   tag_t                                 head;
   tag_t                                 tail;
@@ -216,13 +217,78 @@ module rpa_cmd_frontend_apb_formal
       AddrCntRbeats: read_value = cnt_rbeats;
       AddrCntScore:  read_value = cnt_score;
       default: begin
-        if (staging) read_value = stage[staging_word];
+        if (staging) read_value = shadow[staging_word];
         else if (job_status)
           read_value = {23'd0, entry_nan[status_entry], 2'd0, entry_error[status_entry], 2'd0,
                         entry_state[status_entry]};
       end
     endcase
     if (pwrite || !mapped) read_value = '0;
+  end
+
+  // STAGING SHADOW
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow <= '0;
+    end else begin
+      for (int word = 0; word < StagingWords; word++) begin
+        if (write_ok && staging && staging_word == word)
+          shadow[word] <= pwdata & staging_mask(word);
+      end
+    end
+  end
+
+  // EXPECTED DESCRIPTOR
+  desc_t       expected;
+  logic        expected_bad;
+  logic [ 1:0] op;
+  logic [ 1:0] format;
+  logic [ 7:0] head_dim;
+  logic [ 3:0] group;
+
+  assign op       = shadow[0][1:0];
+  assign format   = shadow[0][5:4];
+  assign head_dim = shadow[0][15:8];
+  assign group    = shadow[0][19:16];
+
+  always_comb begin
+    expected.op          = op_e'(op);
+    expected.fmt         = fmt_e'(format);
+    expected.dim128      = (head_dim == 8'd128);
+    expected.heads       = group;
+    expected.irq_en      = shadow[0][24];
+    expected.tok_begin   = shadow[1];
+    expected.tok_end     = shadow[2];
+    expected.win_begin   = shadow[3];
+    expected.bt_addr     = {shadow[5][7:0], shadow[4]};
+    expected.k_base      = {shadow[7][7:0], shadow[6]};
+    expected.v_base      = {shadow[9][7:0], shadow[8]};
+    expected.page_stride = shadow[10];
+    expected.k_scale     = shadow[11];
+    expected.v_scale     = shadow[12];
+    expected.q_addr      = {shadow[14][7:0], shadow[13]};
+    expected.out_addr    = {shadow[16][7:0], shadow[15]};
+    expected.part_addr   = {shadow[18][7:0], shadow[17]};
+    expected.part_count  = shadow[19][4:0];
+    expected.part_stride = shadow[20];
+  end
+
+  // DESCRIPTOR CHECKS
+  always_comb begin
+    expected_bad = (op == 2'd3) || (format > 2'd1) || (head_dim != 8'd64 && head_dim != 8'd128)
+        || (group == 4'd0) || (group > 4'd8);
+    if (op == 2'd0 || op == 2'd1) begin
+      if (expected.tok_end < expected.tok_begin) expected_bad = 1'b1;
+      if (expected.bt_addr[7:0] != '0 || expected.k_base[7:0] != '0) expected_bad = 1'b1;
+      if (expected.v_base[7:0] != '0 || expected.page_stride[7:0] != '0) expected_bad = 1'b1;
+      if (expected.q_addr[6:0] != '0) expected_bad = 1'b1;
+    end
+    if ((op == 2'd0 || op == 2'd2) && expected.out_addr[6:0] != '0) expected_bad = 1'b1;
+    if (op == 2'd1 && expected.out_addr[7:0] != '0) expected_bad = 1'b1;
+    if (op == 2'd2) begin
+      if (expected.part_count == '0 || expected.part_count > 5'd16) expected_bad = 1'b1;
+      if (expected.part_addr[7:0] != '0 || expected.part_stride[7:0] != '0) expected_bad = 1'b1;
+    end
   end
 
   // COMPLETIONS AND DISPATCH
@@ -360,6 +426,17 @@ module rpa_cmd_frontend_apb_formal
       assert (entry_nan == '0);
     end
 
+    if (started) begin
+      // staging registers hold what the accepted writes put there
+      assert (stage == shadow);
+    end
+
+    if (started && rst_n && push) begin
+      // the doorbell pushes the decode of the staging words
+      assert (u_dut.staged == expected);
+      assert (u_dut.staged_error == expected_bad);
+    end
+
     if (started && rst_q) begin
       // staging and enables change only by a write that is accepted
       for (int word = 0; word < StagingWords; word++) begin
@@ -410,6 +487,9 @@ module rpa_cmd_frontend_apb_formal
       cover (pready && pslverr && !mapped && !pwrite);
       cover (pready && irq_set != '0 && irq_clear_q != '0);
       cover (clear_counters_q && busy_q);
+      cover (push && !expected_bad && expected.dim128 && expected.fmt == FMT_BF16);
+      cover (push && !expected_bad && !expected.dim128 && expected.op == OP_MERGE);
+      cover (push && expected_bad && head_dim == 8'd128);
     end
     if (started && rst_q && !rst_n) cover (psel && penable && waiting);
     if (started && !rst_q && rst_n) cover (pready_q == 1'b0 && psel_q && penable_q && first);
