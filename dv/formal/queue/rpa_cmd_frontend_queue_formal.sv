@@ -3,6 +3,9 @@ module rpa_cmd_frontend_queue_formal
   import rpa_pkg::*;
 #(
     parameter bit Invariants = 1'b1,  // assert the inductive invariants too
+    parameter bit ReadOrder = 1'b1,
+    parameter bit ComputeOrder = 1'b1,
+    parameter bit MergeOrder = 1'b1,
     localparam int unsigned CountWidth = TagWidth + 1
 ) (
     input logic                    clk,
@@ -108,6 +111,7 @@ module rpa_cmd_frontend_queue_formal
   tag_t                  model_head;
   tag_t                  model_tail;
   logic [QueueDepth-1:0] model_bad;
+  logic [QueueDepth-1:0] model_merge;
   logic                  full;
   logic                  push;
   logic                  pop;
@@ -158,6 +162,7 @@ module rpa_cmd_frontend_queue_formal
       model_head      <= '0;
       model_tail      <= '0;
       model_bad       <= '0;
+      model_merge     <= '0;
       read_pending    <= '0;
       compute_pending <= '0;
       tracking        <= 1'b0;
@@ -167,8 +172,9 @@ module rpa_cmd_frontend_queue_formal
     end else begin
       model_count <= model_count + CountWidth'(push) - CountWidth'(pop);
       if (push) begin
-        model_tail            <= model_tail + 1'b1;
-        model_bad[model_tail] <= staged_bad;
+        model_tail              <= model_tail + 1'b1;
+        model_bad[model_tail]   <= staged_bad;
+        model_merge[model_tail] <= (staged.op == OP_MERGE);
       end
       if (pop) model_head <= model_head + 1'b1;
       read_pending <= read_pending + CountWidth'(push && !staged_bad) - CountWidth'(taken);
@@ -249,46 +255,9 @@ module rpa_cmd_frontend_queue_formal
   end
 
   // PROPERTIES
-  always_comb begin
-    if (started && rst_n) begin
-      // occupancy, and a doorbell refused exactly when 16 entries are occupied
-      assert (u_dut.count == model_count);
-      assert (u_dut.head == model_head && u_dut.tail == model_tail);
-      assert (u_dut.doorbell == push);
-      assert (u_dut.retire == pop);
-      assert (u_dut.staged_error == staged_bad);
-
-      // no dispatch without a job waiting for it
-      if (taken) assert (read_pending != '0);
-      if (started_job) assert (compute_pending != '0);
-
-      // the tracked job at its turn, and no other job with its colour
-      if (tracking && taken) begin
-        if (!read_sent && read_ahead == '0) begin
-          assert (read_job.desc.win_begin[0] == mark);
-          assert (read_job.tag == tracked_entry);
-        end else begin
-          assert (read_job.desc.win_begin[0] != mark);
-        end
-      end
-      if (tracking && started_job) begin
-        if (!compute_sent && compute_ahead == '0) begin
-          assert (compute_job.desc.k_scale[0] == mark);
-          assert (compute_job.tag == tracked_entry);
-        end else begin
-          assert (compute_job.desc.k_scale[0] != mark);
-        end
-      end
-    end
-  end
-
-
-  // INDUCTIVE INVARIANTS
-  // The read range holds the entries that the read pointer has not yet passed, and the compute
-  // range those that are not yet done. Both end at the tail, the read range inside the compute
-  // range. Only the prove task asserts these, as strengthening for k-induction.
   localparam int unsigned ReadMarkBit = 269;  // WIN_BEGIN bit 0 in a read store word
   localparam int unsigned ComputeMarkBit = 77;  // K_SCALE bit 0 in a compute store word
+  localparam int unsigned ReadOpBit = 372;  // op field in a read store word
 
   logic                  read_offer;
   logic                  loading;
@@ -299,6 +268,7 @@ module rpa_cmd_frontend_queue_formal
   logic [CountWidth-1:0] compute_backlog;
   logic [QueueDepth-1:0] read_mark;
   logic [QueueDepth-1:0] compute_mark;
+  logic [QueueDepth-1:0] read_merge;
 
   assign read_offer      = u_dut.read_offer;
   assign loading         = u_dut.compute_loading;
@@ -312,6 +282,7 @@ module rpa_cmd_frontend_queue_formal
     for (int entry = 0; entry < QueueDepth; entry++) begin
       read_mark[entry]    = u_dut.u_read_store.memory[entry][ReadMarkBit];
       compute_mark[entry] = u_dut.u_compute_store.memory[entry][ComputeMarkBit];
+      read_merge[entry]   = u_dut.u_read_store.memory[entry][ReadOpBit+:2] == OP_MERGE;
     end
   end
 
@@ -330,37 +301,76 @@ module rpa_cmd_frontend_queue_formal
   endfunction
 
   always_comb begin
+    if (started && rst_n) begin
+      // occupancy, and a doorbell refused exactly when 16 entries are occupied
+      assert (u_dut.count == model_count);
+      assert (u_dut.head == model_head && u_dut.tail == model_tail);
+      assert (u_dut.doorbell == push);
+      assert (u_dut.retire == pop);
+      assert (u_dut.staged_error == staged_bad);
+
+      // status fields of free and queued entries
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (u_dut.entry_state[entry] == JOB_FREE)
+          assert (u_dut.entry_error[entry] == ERR_NONE && !u_dut.entry_nan[entry]);
+        if (u_dut.entry_state[entry] == JOB_QUEUED) assert (!u_dut.entry_nan[entry]);
+      end
+
+      // no dispatch without a job waiting for it
+      if (ReadOrder && taken) assert (read_pending != '0);
+      if (ComputeOrder && started_job) assert (compute_pending != '0);
+
+      // the tracked job at its turn, and no other job with its colour
+      if (ReadOrder && tracking && taken) begin
+        if (!read_sent && read_ahead == '0) begin
+          assert (read_job.desc.win_begin[0] == mark);
+          assert (read_job.tag == tracked_entry);
+        end else begin
+          assert (read_job.desc.win_begin[0] != mark);
+        end
+      end
+      if (ComputeOrder && tracking && started_job) begin
+        if (!compute_sent && compute_ahead == '0) begin
+          assert (compute_job.desc.k_scale[0] == mark);
+          assert (compute_job.tag == tracked_entry);
+        end else begin
+          assert (compute_job.desc.k_scale[0] != mark);
+        end
+      end
+
+      // a merge leaves on the read side only once every job ahead of it is done
+      if (MergeOrder && taken && read_job.desc.op == OP_MERGE) begin
+        for (int entry = 0; entry < QueueDepth; entry++) begin
+          if (in_range(tag_t'(entry), model_head, CountWidth'(tag_t'(read_job.tag - model_head))))
+            assert (u_dut.entry_state[entry] == JOB_DONE);
+        end
+      end
+    end
+  end
+
+  // INDUCTIVE INVARIANTS
+  // The read range holds the entries that the read pointer has not yet passed, and the compute
+  // range those that are not yet done. Both end at the tail, the read range inside the compute
+  // range. Each prove task asserts only the groups that its properties need, and the bounded
+  // task asserts all of them.
+  localparam bit Ranges = ReadOrder || ComputeOrder || MergeOrder;
+
+  always_comb begin
     if (Invariants && started && rst_n) begin
       assert (u_dut.u_regs.pready_q == waiting);
       assert (model_count <= CountWidth'(QueueDepth));
       assert (tag_t'(model_head + tag_t'(model_count)) == model_tail);
-      assert (u_dut.entry_bad == model_bad);
+    end
 
-      // ranges
+    // ranges and entry states
+    if (Invariants && Ranges && started && rst_n) begin
+      assert (u_dut.entry_bad == model_bad);
       assert (read_backlog <= compute_backlog && compute_backlog <= model_count);
       assert (tag_t'(read_ptr + tag_t'(read_backlog)) == model_tail);
       assert (tag_t'(compute_ptr + tag_t'(compute_backlog)) == model_tail);
-      assert (read_pending == good_count(model_bad, read_ptr, read_backlog));
-      assert (compute_pending + CountWidth'(active && active_q)
-              == good_count(model_bad, compute_ptr, compute_backlog));
-
-      // offers and the compute job
-      if (read_offer) begin
-        assert (read_backlog != '0 && !model_bad[read_ptr]);
-        assert (u_dut.u_read_store.rdata[ReadMarkBit] == read_mark[read_ptr]);
-        assert (read_job.desc.win_begin[0] == u_dut.u_read_store.rdata[ReadMarkBit]);
-      end
+      if (read_offer) assert (read_backlog != '0 && !model_bad[read_ptr]);
       assert (!(loading && active));
-      if (loading) begin
-        assert (compute_backlog != '0 && !model_bad[compute_ptr]);
-        assert (u_dut.u_compute_store.rdata[ComputeMarkBit] == compute_mark[compute_ptr]);
-      end
-      if (active) begin
-        assert (compute_backlog != '0 && !model_bad[compute_ptr]);
-        assert (compute_job.desc.k_scale[0] == compute_mark[compute_ptr]);
-      end
-
-      // entry states and read-side handshakes
+      if (loading || active) assert (compute_backlog != '0 && !model_bad[compute_ptr]);
       for (int entry = 0; entry < QueueDepth; entry++) begin
         if (!in_range(tag_t'(entry), model_head, model_count))
           assert (u_dut.entry_state[entry] == JOB_FREE);
@@ -372,35 +382,73 @@ module rpa_cmd_frontend_queue_formal
         assert (dispatched[entry] == (!model_bad[entry] && in_range(
             tag_t'(entry), compute_ptr, compute_backlog - read_backlog)));
       end
+      if (tracking && tracked_live) begin
+        assert (in_range(tracked_entry, model_head, model_count));
+        assert (model_bad[tracked_entry] == tracked_bad);
+      end
+    end
 
-      // colours
+    // read side
+    if (Invariants && ReadOrder && started && rst_n) begin
+      assert (read_pending == good_count(model_bad, read_ptr, read_backlog));
+      if (read_offer) begin
+        assert (u_dut.u_read_store.rdata[ReadMarkBit] == read_mark[read_ptr]);
+        assert (read_job.desc.win_begin[0] == u_dut.u_read_store.rdata[ReadMarkBit]);
+      end
       if (tracking && !read_sent) begin
         assert (tracked_live && !tracked_bad && !model_bad[tracked_entry]);
         assert (in_range(tracked_entry, read_ptr, read_backlog));
-        assert (read_ahead == good_count(model_bad, read_ptr, CountWidth'(tag_t'(tracked_entry - read_ptr))));
+        assert (read_ahead == good_count(model_bad, read_ptr,
+                                         CountWidth'(tag_t'(tracked_entry - read_ptr))));
       end
+      if (tracking && tracked_live && !tracked_bad) begin
+        assert (read_mark[tracked_entry] == mark);
+        if (read_sent) assert (!in_range(tracked_entry, read_ptr, read_backlog));
+      end
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (!(tracking && tracked_live && tracked_entry == tag_t'(entry)) && !model_bad[entry]
+            && in_range(tag_t'(entry), read_ptr, read_backlog))
+          assert (read_mark[entry] != mark);
+      end
+    end
+
+    // compute side
+    if (Invariants && ComputeOrder && started && rst_n) begin
+      assert (compute_pending + CountWidth'(active && active_q)
+              == good_count(model_bad, compute_ptr, compute_backlog));
+      if (loading)
+        assert (u_dut.u_compute_store.rdata[ComputeMarkBit] == compute_mark[compute_ptr]);
+      if (active) assert (compute_job.desc.k_scale[0] == compute_mark[compute_ptr]);
       if (tracking && !compute_sent) begin
         assert (tracked_live && !tracked_bad && !model_bad[tracked_entry]);
         assert (in_range(tracked_entry, compute_ptr, compute_backlog));
         assert (!(active && active_q && compute_ptr == tracked_entry));
         assert (compute_ahead + CountWidth'(active && active_q)
-                == good_count(model_bad, compute_ptr, CountWidth'(tag_t'(tracked_entry - compute_ptr))));
+                == good_count(model_bad, compute_ptr,
+                              CountWidth'(tag_t'(tracked_entry - compute_ptr))));
       end
-      if (tracking && tracked_live) assert (in_range(tracked_entry, model_head, model_count));
       if (tracking && tracked_live && !tracked_bad) begin
-        assert (read_mark[tracked_entry] == mark && compute_mark[tracked_entry] == mark);
-        assert (model_bad[tracked_entry] == 1'b0);
-        if (read_sent) assert (!in_range(tracked_entry, read_ptr, read_backlog));
+        assert (compute_mark[tracked_entry] == mark);
         if (compute_sent && in_range(tracked_entry, compute_ptr, compute_backlog))
           assert (active && compute_ptr == tracked_entry);
       end
-      if (tracking && tracked_live) assert (model_bad[tracked_entry] == tracked_bad);
       for (int entry = 0; entry < QueueDepth; entry++) begin
-        if (!(tracking && tracked_live && tracked_entry == tag_t'(entry)) && !model_bad[entry]) begin
-          if (in_range(tag_t'(entry), read_ptr, read_backlog)) assert (read_mark[entry] != mark);
-          if (in_range(tag_t'(entry), compute_ptr, compute_backlog))
-            assert (compute_mark[entry] != mark);
-        end
+        if (!(tracking && tracked_live && tracked_entry == tag_t'(entry)) && !model_bad[entry]
+            && in_range(tag_t'(entry), compute_ptr, compute_backlog))
+          assert (compute_mark[entry] != mark);
+      end
+    end
+
+    // merges
+    if (Invariants && MergeOrder && started && rst_n) begin
+      assert (u_dut.entry_merge == model_merge);
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (in_range(tag_t'(entry), read_ptr, read_backlog))
+          assert (read_merge[entry] == model_merge[entry]);
+      end
+      if (read_offer) begin
+        assert ((u_dut.u_read_store.rdata[ReadOpBit+:2] == OP_MERGE) == model_merge[read_ptr]);
+        if (model_merge[read_ptr]) assert (compute_ptr == read_ptr);
       end
     end
   end
@@ -417,6 +465,7 @@ module rpa_cmd_frontend_queue_formal
       cover (pop);
       cover (taken && model_count == CountWidth'(QueueDepth) && read_ahead == '0 && !read_sent);
       cover (started_job && tracking && !compute_sent && compute_ahead == '0 && !tracked_bad);
+      cover (taken && read_job.desc.op == OP_MERGE && read_job.tag != model_head);
     end
     if (started && rst_q && !rst_n) cover (psel && penable && waiting && model_count != '0);
   end
