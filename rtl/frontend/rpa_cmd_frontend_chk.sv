@@ -38,6 +38,11 @@ module rpa_cmd_frontend_chk
     input logic [QueueDepth-1:0] entry_dispatched,
     input tag_t                  compute_ptr,
 
+    // JOB STATUS
+    input logic [QueueDepth-1:0][1:0] job_state,
+    input logic [QueueDepth-1:0][1:0] job_error,
+    input logic [QueueDepth-1:0]      entry_nan,
+
     // READ JOB
     input logic  read_valid,
     input logic  read_ready,
@@ -105,6 +110,35 @@ module rpa_cmd_frontend_chk
   merge_after_earlier_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid && entry_merge[read_tag] |-> compute_ptr == read_tag);
+
+  // Taken from the offered descriptor, not from the entry's merge flag, so
+  // that a wrong flag is caught too.
+  logic reached;
+  logic ahead_done;  // every entry from the oldest up to the offered one is done
+
+  always_comb begin
+    reached    = 1'b0;
+    ahead_done = 1'b1;
+    for (int unsigned step = 0; step < QueueDepth; step++) begin
+      reached = reached || (tag_t'(head + tag_t'(step)) == read_tag);
+      if (!reached && job_state[tag_t'(head + tag_t'(step))] != JOB_DONE) ahead_done = 1'b0;
+    end
+  end
+
+  merge_offered_after_ahead_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_desc.op == OP_MERGE |-> ahead_done);
+
+  // JOB STATUS
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_status
+    free_entry_reads_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_state[entry] == JOB_FREE |-> job_error[entry] == ERR_NONE && !entry_nan[entry]);
+
+    queued_entry_has_no_nan :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_state[entry] == JOB_QUEUED |-> !entry_nan[entry]);
+  end
 
   // COMPUTE JOB
   active_holds :
@@ -412,6 +446,9 @@ bind rpa_cmd_frontend rpa_cmd_frontend_chk u_cmd_frontend_chk (
     .entry_merge     (entry_merge),
     .entry_dispatched(entry_dispatched),
     .compute_ptr     (compute_ptr),
+    .job_state       (job_state),
+    .job_error       (job_error),
+    .entry_nan       (entry_nan),
     .read_valid      (read_job.valid),
     .read_ready      (read_job.ready),
     .read_tag        (read_job.tag),

@@ -32,7 +32,7 @@ ring: read_slang rpa_pkg.sv rpa_job_if.sv rpa_cjob_if.sv rpa_ram_1r1w.sv rpa_cmd
 read: read_slang rpa_pkg.sv rpa_job_if.sv rpa_cjob_if.sv rpa_ram_1r1w.sv rpa_cmd_frontend_check.sv rpa_cmd_frontend_regs.sv rpa_cmd_frontend.sv rpa_cmd_frontend_queue_formal.sv --top rpa_cmd_frontend_queue_formal -G ComputeOrder=0 -G MergeOrder=0
 compute: read_slang rpa_pkg.sv rpa_job_if.sv rpa_cjob_if.sv rpa_ram_1r1w.sv rpa_cmd_frontend_check.sv rpa_cmd_frontend_regs.sv rpa_cmd_frontend.sv rpa_cmd_frontend_queue_formal.sv --top rpa_cmd_frontend_queue_formal -G ReadOrder=0 -G MergeOrder=0
 merge: read_slang rpa_pkg.sv rpa_job_if.sv rpa_cjob_if.sv rpa_ram_1r1w.sv rpa_cmd_frontend_check.sv rpa_cmd_frontend_regs.sv rpa_cmd_frontend.sv rpa_cmd_frontend_queue_formal.sv --top rpa_cmd_frontend_queue_formal -G ReadOrder=0 -G ComputeOrder=0
-bmc: read_slang rpa_pkg.sv rpa_job_if.sv rpa_cjob_if.sv rpa_ram_1r1w.sv rpa_cmd_frontend_check.sv rpa_cmd_frontend_regs.sv rpa_cmd_frontend.sv rpa_cmd_frontend_queue_formal.sv --top rpa_cmd_frontend_queue_formal
+bmc: read_slang rpa_pkg.sv rpa_job_if.sv rpa_cjob_if.sv rpa_ram_1r1w.sv rpa_cmd_frontend_check.sv rpa_cmd_frontend_regs.sv rpa_cmd_frontend.sv rpa_cmd_frontend_queue_formal.sv --top rpa_cmd_frontend_queue_formal -G Invariants=0
 cover: read_slang rpa_pkg.sv rpa_job_if.sv rpa_cjob_if.sv rpa_ram_1r1w.sv rpa_cmd_frontend_check.sv rpa_cmd_frontend_regs.sv rpa_cmd_frontend.sv rpa_cmd_frontend_queue_formal.sv --top rpa_cmd_frontend_queue_formal -G Invariants=0
 prep -top rpa_cmd_frontend_queue_formal
 flatten
