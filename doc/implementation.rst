@@ -1025,19 +1025,19 @@ result.
      - 3.6 GB
      - pass
    * - ``rpa_page_walker``
-     - 16,106
+     - 15,135
      - 5,975
      - 43.0%
-     - +490.6
-     - +970.1
-     - +47.5
-     - +6.7
+     - +544.9
+     - +960.1
+     - +54.9
+     - +9.4
      - 0
      - 0
-     - 144/164/176/150
-     - 1,515
-     - 1.24 h
-     - 4.8 GB
+     - 142/162/178/146
+     - 1,492
+     - 1.21 h
+     - 4.7 GB
      - pass
    * - ``rpa_kv_reader``
      - 40,039

@@ -73,17 +73,24 @@ needs every feature and no known data corruption or hang.
        (``+SWEEP=400``, seed 10) has one: a job with a subnormal key scale
        whose float64 output element is exactly 0.0, where the engine writes
        -8.3e-7 and the bit-exact model agrees with it.
-   * - Proofs cover the reorder buffer and the staging ring only
-     - ``make formal`` proves the reorder buffer (4 slots, 2 IDs, 2-beat
-       bursts) and the staging ring at full size (slot ownership, placement
-       of every write). The issue stage, and the rule that a consumer issues
-       its last read of a slot by the cycle after the page item handshake,
-       are checked by simulation and bound assertions only.
+   * - Proofs of the bus masters and the front end have limits
+     - The AR side proof runs the issue stage with a reorder buffer of 4
+       slots and 2 IDs, so the bound of 32 outstanding bursts and 8 IDs is
+       proved only at that size (the issue stage sees the slot count only
+       through the free flag and the slot's ID). It assumes the first row of
+       a page command at or before its last. The APB proof reads whether the
+       oldest entry is done, and the completion and busy events, from the
+       design. The order tasks of the queue proof close by induction at
+       depth 1, so a fault in the order logic that shows only after the
+       20 cycles of its bounded check ends as a failed induction step
+       without a trace. The rule that a consumer issues its last read of a
+       staging slot by the cycle after the page item handshake is checked by
+       simulation and bound assertions only.
    * - Proofs read the RAM wrapper with a holding read port
-     - The reorder-buffer and staging-ring proofs read the RAM wrapper
-       through ``read_slang``, which defines ``SYNTHESIS``, so the proofs
-       see a read port that keeps its data while the read enable is low.
-       Reliance on held read data is caught by simulation only.
+     - The reorder-buffer, staging-ring, AR side, APB and queue proofs read
+       the RAM wrapper through ``read_slang``, which defines ``SYNTHESIS``,
+       so they see a read port that keeps its data while the read enable is
+       low. Reliance on held read data is caught by simulation only.
    * - Same-cycle meetings rest on repeated runs
      - ``top-rules`` places a ``JOB_STATUS`` or ``IRQ_STATUS`` read, a W1C
        clear or an ``IRQ_ENABLE`` write in the completion cycle of a job
@@ -99,9 +106,6 @@ needs every feature and no known data corruption or hang.
      - The memory model takes a write burst by address and cannot tell
        which job wrote it, so jobs whose outputs overlap are never queued
        together.
-   * - Errors and resets are not combined
-     - The error tests and the reset tests run apart. No test injects a
-       read or write error while a reset of the same copy is pending.
    * - Score count of a failed job is checked as a bound
      - The interface specification lets a job ended by a read error add at
        most the ``CNT_SCORE`` amount of a clean job, and the tests check

@@ -158,6 +158,28 @@ Top-level tests
    * - ``top-reset``
      - one copy reset in mid-traffic while the other runs, APB access in
        the first cycle after reset
+   * - ``top-error_reset_read``
+     - SLVERR or DECERR on a key or value burst in the middle of a 400-token
+       job with a job queued behind it. R is held for every other ID once the
+       failed burst is taken, so its beats arrive while earlier bursts are
+       open and later ones are outstanding, and the copy is reset before the
+       job can complete. The other copy reads throughout and must end as if
+       no reset had happened
+   * - ``top-error_reset_write``
+     - a SLVERR write response on the first or the last burst of a job,
+       handed over in the cycle before the first reset edge, at that edge or
+       held for the edge after it (the memory model confirms each placement);
+       every valid, ready, ``pready`` and ``irq`` low in every reset cycle
+   * - ``top-error_reset_irq``
+     - reset while ``IRQ_STATUS`` bit 1 is set by a read or a write error and
+       ``irq`` is high, with a long job still reading; ``IRQ_ENABLE`` written
+       to 3 in the first cycle after reset; the other copy keeps its raised
+       interrupt and its running job through the reset
+   * - ``top-error_reset_descriptor``
+     - a completed descriptor-error job not yet retired, then a reset with no
+       next job, with the next job rung just before, or with it already
+       reading, on each copy; no access for 400 cycles after reset, and the
+       next job takes entry 0
    * - ``top-bus_edges``
      - R beats interleaved across IDs with gaps, R held 4,000 cycles with
        32 bursts outstanding, ARREADY low 8,000 cycles, AWREADY, WREADY and
@@ -243,6 +265,11 @@ Top-level tests
        queued together, and a job failed by SLVERR on a key burst with a
        clean job queued behind it
 
+In the four ``top-error_reset`` tests every register reads its reset value
+after the reset, starting with an access in the first cycle, and the next
+jobs of the copy complete clean and match the model, with ``CNT_RBEATS`` and
+``CNT_SCORE`` exact.
+
 Performance figures
 -------------------
 
@@ -303,6 +330,119 @@ Invariants
 - A merged split equals the unsplit job within the bound: ``top-split_merge``.
 - The reorder buffer loses and duplicates nothing: SymbiYosys proof
   (``make formal``) and the same properties as SVA in the bound checker.
+
+Proofs
+------
+
+``make formal`` runs six SymbiYosys proofs. Each harness reads the RTL
+through ``read_slang`` and states its properties as immediate assertions on
+explicit state, and the same rules run as concurrent SVA in the bound
+checkers in every simulation. Every environment applies reset in the first
+cycle. The reorder-buffer and staging-ring proofs keep it high from then on.
+The proofs of the bus masters and of the front end let reset fall again in
+any later cycle, and a slave model forgets its outstanding bursts with it.
+Each proof has a cover task (smtbmc, yices) that must reach the states named
+after the table, so that no property holds vacuously. Every proof below is
+unbounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - design and size
+     - environment
+     - proved
+   * - ``formal-rob``
+     - reorder buffer, 4 slots, 2 IDs, 2-beat bursts (abc pdr)
+     - a legal slave that answers accepted bursts in order within an ID and
+       interleaves IDs, any ``rresp``, free head ready
+     - only the oldest slot leaves and never stalls once it may, released
+       beats carry their own burst and beat, one failure notice per failed
+       job
+   * - ``formal-stage``
+     - staging ring at full size (abc pdr, and smtbmc bitwuzla by
+       induction)
+     - free page items and consumer reads within their handshakes
+     - slot ownership, and the placement of every write in linear and
+       skewed order
+   * - ``formal-ar``
+     - issue stage with a 4-slot, 2-ID reorder buffer, 8-beat bursts and
+       40-bit addresses (abc pdr; the address and outstanding bounds by
+       k-induction at depth 8); the whole reader at full size for the
+       reset rules (induction at depth 1)
+     - free ``arready`` and consumer ready, read commands free within their
+       handshake with the first row of a page at or before its last, a
+       legal slave with interleaved IDs and any ``rresp`` on any beat
+     - ``arvalid`` held until ``arready`` with every AR field stable, INCR,
+       ``arsize`` 5, ``arcache`` and ``arprot`` fixed, ``arlen`` 0 to 7 as
+       the command gives it, no 256-byte crossing, the address, length and
+       ID that the command and its slot give, no more bursts outstanding
+       than slots, no more on an ID than its slots, no AR for a slot that
+       is not free, ``rready`` equal to ``rst_n``, ``arvalid`` low in reset
+   * - ``formal-wb``
+     - write master ``rpa_wb_axi`` at its shipped widths (smtbmc bitwuzla,
+       k-induction at depth 6)
+     - free ``awready``, ``wready`` and ``bvalid``, any ``bresp``, B only for
+       a burst whose AW and last W beat were taken, a job start with a
+       32-byte aligned base held until completion, any beat count, a beat
+       store that returns the same data for two reads of a complete beat
+       (followed at one freely chosen bit)
+     - AW and W payloads stable until their handshakes, fixed AW fields and
+       strobes, no 256-byte crossing, ``wlast`` on exactly the last beat of
+       every burst, no W beat before the cycle after its burst's AW request
+       and never more beats than the requested bursts hold, at most 4 bursts
+       outstanding, ``bready`` equal to ``rst_n``, ``awvalid`` and
+       ``wvalid`` low in reset, W data from the oldest beat, bursts from the
+       base in address order adding up to the beat count, completion only
+       after the last response, and the write error flag set exactly when a
+       response was SLVERR or DECERR
+   * - ``formal-apb``
+     - the whole front end (smtbmc yices, k-induction at depth 8)
+     - an APB4 master that holds each access until ``pready``, back-to-back
+       accesses, any address, strobe and data, a free read side, completions
+       only of the active job after the read side took it, free counter
+       events
+     - exactly one wait state, ``pslverr`` in exactly the listed cases, read
+       data of every register, reset values after any reset, no register
+       change without an accepted write or its own event, set before clear
+       in ``IRQ_STATUS``, ``CNT_CLEAR`` before the events of its cycle, and
+       the descriptor and descriptor-check result pushed at a doorbell equal
+       to the decode of the staging writes
+   * - ``formal-queue``
+     - the whole front end with its descriptor stores cut to the bits that
+       the properties read (abc pdr for the ring, smtbmc bitwuzla by
+       k-induction at depth 1 for the order tasks, and abc bmc3 to depth 20
+       on the properties alone)
+     - as ``formal-apb``, and one doorbell marked by a colour bit (of
+       ``WIN_BEGIN`` and ``K_SCALE``) that no other doorbell carries
+     - ``QUEUE`` count, head and tail equal to doorbells less retires, a
+       doorbell refused exactly at 16 occupied entries, no error code or NaN
+       flag on a free entry and no NaN flag on a queued one, the marked
+       descriptor dispatched at its turn with its tag on the read side and
+       on the compute link and by no other dispatch, no dispatch without a
+       waiting job, and a merge taken only when every job ahead of it is done
+
+The cover tasks reach, for the bus masters, every reorder-buffer slot
+outstanding, an AR held under a low ``arready``, interleaved R beats of two
+IDs, 4 write bursts outstanding, a W beat ahead of its AW handshake, an
+8-beat burst, SLVERR and DECERR responses, and a reset with bursts
+outstanding followed by a new burst. For the front end they reach
+back-to-back accesses, a refused doorbell and a dispatch with 16 entries
+occupied, a retire, an interrupt set meeting its clear, a counter clear in a
+busy cycle, a merge taken behind other entries, and a reset in mid-access
+and across an access.
+
+The induction proofs (``formal-ar``, ``formal-wb``, ``formal-apb`` and
+``formal-queue``) also assert invariants that tie the harness's counters to
+registers of the design, and these invariants are proved with the
+properties. A change of those internals that keeps every rule can therefore
+fail a proof until its invariants are updated. The ``formal-ar`` proof is
+exact to the cycle against its model of the issue stage, so it fails on a
+harmless change of issue timing as well. A k-induction proof at a small
+depth shows a fault beyond its base case only as a failed induction step,
+with no trace. The write master proof therefore runs its induction at depth
+6, and the queue proof keeps its bounded check, so that a fault in the
+first cycles after reset gives a counterexample.
 
 Coverage
 --------
@@ -420,9 +560,17 @@ simulations are zero-delay with no SDF.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one line each,
-drawn once by ``dv/mutants/draw.py`` across the seven units, half of them in
-control logic. ``make mutants`` applies each one to a copy of the tree and
-runs the unit test named in its row. A mutant that builds and passes its
-test is a survivor and fails the target, unless it is proved equivalent or
-is one of at most two waivers in ``dv/mutants/waivers.tsv``.
+``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs, one line each,
+drawn by ``dv/mutants/draw.py`` across the seven units, half of them in
+control logic. Draws 1 to 4 hold 30 rows over every unit, after the rows
+whose line is gone were pruned, and later draws only add rows. Draws 5
+to 8 took two rows each from the file that one of the bus or front-end
+proofs covers (``rpa_wb_axi``, ``rpa_kv_reader_issue``,
+``rpa_cmd_frontend_regs`` and ``rpa_cmd_frontend``), and their rows name
+that proof's target. ``make mutants`` applies each one to a copy of the
+tree and runs the test named in its row. A mutant that builds and passes
+its test is a survivor and fails the target, unless it is proved
+equivalent or is one of at most two waivers in ``dv/mutants/waivers.tsv``.
+A proof kills a mutant only with a counterexample of a prove task. A proof
+that no longer closes by induction, a failed cover task and a proof that
+cannot run are no kill.

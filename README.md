@@ -59,7 +59,7 @@ a long sequence can be split across several copies of the engine.
 | `dv/model/` | bit-exact C++ reference model, DPI exports, float64 accuracy check |
 | `dv/tb/`, `dv/tests/` | top-level testbench and tests |
 | `dv/unit/` | unit testbenches |
-| `dv/formal/` | SymbiYosys proofs of the reorder buffer and the staging ring |
+| `dv/formal/` | SymbiYosys proofs of the reorder buffer, the staging ring, the AR side of the read engine, the write master, the APB slave and the descriptor queue |
 | `dv/gate/` | gate-level checks of the synthesized netlist |
 | `dv/coverage/` | coverage build, cover points, exclusions |
 | `dv/mutants/` | table of deliberate test bugs, its draw script and runner |
@@ -79,8 +79,8 @@ make -j4 lint elab test formal coverage mutants
 the design into Yosys, checks for latches, loops and driver faults, and
 makes sure that Verilator, slang and Yosys refuse the score unit and the
 value accumulator at an illegal lane count (48), `test`
-runs the unit and top-level tests, `formal` the reorder-buffer and
-staging-ring proofs, `coverage` the coverage build and cover points, and
+runs the unit and top-level tests, `formal` the six proofs of the
+verification plan (section Proofs), `coverage` the coverage build and cover points, and
 `mutants` the table of deliberate test bugs. `make synth` (about half an
 hour) synthesizes and times the full design, `make synth-unit
 UNIT=rpa_score_unit` one unit alone (minutes), and `make synth-flat` the
@@ -111,14 +111,18 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.38% | `make top-perf_mult` |
 | score multipliers busy, FP8, d = 64, G = 8 | none | 88.34% (first version 87.7%) | `make top-perf_mult` |
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
-| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-bus_edges top-numerics_extremes top-rules` |
+| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-error_reset_read top-error_reset_write top-error_reset_irq top-error_reset_descriptor top-bus_edges top-numerics_extremes top-rules` |
 | output elements beyond 4 BF16 ulp | none | none | same |
 | standard-cell area, macros excluded | under 50,000 um2 | 45,004 um2 | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +273 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
 | layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end and the softmax pass, the KV read engine misses BC hold by 6.0 ps, and the other rows are of revision dd813b7 (table below) | `make pnr` |
-| reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal` |
-| staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal` |
+| reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal-rob` |
+| staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal-stage` |
+| AR channel rules, burst shape, outstanding bound, slot ownership, `rready` | proof | unbounded proofs pass (issue stage with 4 slots and 2 IDs; reset rules on the full reader) | `make formal-ar` |
+| AW, W and B channel rules of the write master, burst order and size, write error flag | proof | unbounded proof passes (shipped widths, k-induction at depth 6) | `make formal-wb` |
+| APB wait state, `PSLVERR` cases, no change without an accepted write, staged descriptor decode | proof | unbounded proof passes (k-induction at depth 8) | `make formal-apb` |
+| descriptor queue count, refusal at 16, no descriptor lost, duplicated or reordered, merge order | proof | unbounded proofs pass, with a bounded check to depth 20 | `make formal-queue` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 29 of 30 killed, 1 waived (M26) | `make mutants` |
 | FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,710 cycles; Verilator build 866 s, 3.7 GB; run 9 s) | `make gate` |
@@ -147,7 +151,7 @@ floorplan, and stand until their units are laid out again.
 | unit | revision | cells | setup WC / BC | hold WC / BC | clock median | hold buffers | result | make target |
 |---|---|---|---|---|---|---|---|---|
 | command front end | this one | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
-| page walker | dd813b7, RTL unchanged | 16,106 | +490.6 / +970.1 | +47.5 / +6.7 | 164 | 1,515 | pass | `make pnr-rpa_page_walker` |
+| page walker | this one | 15,135 | +544.9 / +960.1 | +54.9 / +9.4 | 162 | 1,492 | pass | `make pnr-rpa_page_walker` |
 | KV read engine | this one | 40,039 | +411.1 / +610.6 | +54.1 / -6.0 | 253 | 4,907 | fail (BC hold at `partial_data[127]`) | `make pnr-rpa_kv_reader` |
 | score unit, 32 lanes | dd813b7, RTL unchanged | 57,721 | +69.5 / +437.6 | +39.3 / +4.4 | 197 | 1,462 | pass | `make pnr-rpa_score_unit` |
 | softmax | this one | 33,890 | +202.7 / +989.0 | +54.2 / +1.7 | 201 | 4,181 | pass | `make pnr-rpa_softmax` |
