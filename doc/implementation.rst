@@ -1055,19 +1055,19 @@ result.
      - 14.9 GB
      - fail
    * - ``rpa_score_unit`` (32 lanes)
-     - 57,721
-     - 19,433
-     - 42.0%
-     - +69.5
-     - +437.6
-     - +39.3
-     - +4.4
+     - 55,116
+     - 19,290
+     - 41.0%
+     - +99.4
+     - +454.8
+     - +51.5
+     - +12.8
      - 0
      - 0
-     - 167/197/237/179
-     - 1,462
-     - 1.40 h
-     - 15.7 GB
+     - 168/193/220/186
+     - 1,816
+     - 2.86 h
+     - 13.8 GB
      - pass
    * - ``rpa_softmax``
      - 33,890

@@ -20,8 +20,17 @@ needs every feature and no known data corruption or hang.
        its range (280 ps). After global routing no hold path of the unit
        had less than 38.2 ps at BC (``syn/grt_corners.tcl`` on the
        global-routed database), so this one lost at least 44 ps to
-       extraction. A second layout with a larger hold margin has not been
-       run (see the item on thin BC hold below).
+       extraction. Two further runs on the same RTL repaired the reader's
+       hold to 70 ps, and neither reached global routing. In the first, the
+       hold repair after clock tree synthesis stopped with OpenROAD error
+       ODB-1200, because it took the SN output of a full-adder cell
+       (``FAx1``) for a load of the cell's own CON net. In the second, with
+       the CON nets of the 24 adder cells marked dont_touch, the repair
+       reached the resizer's cap of new buffers (7,030 buffers, 20%) with
+       the R data register ``r_data_q[147]`` still 115.3 ps short of the
+       70 ps target, and the run stopped. Both settings were taken back. A
+       margin between 40 and 70 ps with a raised buffer cap, as the front
+       end has, is the next attempt (see the item on thin BC hold below).
    * - Layouts of this revision are incomplete
      - The merge and write-back unit (skid module, W channel rule) and
        the value accumulator (front paths) changed after their layouts,

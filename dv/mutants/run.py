@@ -82,15 +82,16 @@ def built(build):
     return False
 
 
-# A proof run counts only where every task of the target decided. A
-# counterexample of a prove or bmc task kills. A cover task that fails is no
-# kill, because a mutant that only starves a cover point breaks no property.
+# A counterexample of a prove or bmc task kills. A failed induction step
+# gives no trace and a failed cover task breaks no property, so neither
+# kills, and a task that left no status has not decided.
 def formal_outcome(build):
     tasks = []
-    for status in (build / "formal").glob("*/status"):
-        config = (status.parent / "config.sby").read_text()
-        cover = any(line.split() == ["mode", "cover"] for line in config.splitlines())
-        tasks.append((status.read_text().split()[0], cover))
+    for config in (build / "formal").glob("*/config.sby"):
+        status = config.parent / "status"
+        word = status.read_text().split()[0] if status.exists() else "UNKNOWN"
+        cover = any(line.split() == ["mode", "cover"] for line in config.read_text().splitlines())
+        tasks.append((word, cover))
     if not tasks or any(word == "ERROR" for word, _ in tasks):
         return "no build"
     if any(word == "FAIL" and not cover for word, cover in tasks):

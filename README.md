@@ -153,7 +153,7 @@ floorplan, and stand until their units are laid out again.
 | command front end | this one | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
 | page walker | this one | 15,135 | +544.9 / +960.1 | +54.9 / +9.4 | 162 | 1,492 | pass | `make pnr-rpa_page_walker` |
 | KV read engine | this one | 40,039 | +411.1 / +610.6 | +54.1 / -6.0 | 253 | 4,907 | fail (BC hold at `partial_data[127]`) | `make pnr-rpa_kv_reader` |
-| score unit, 32 lanes | dd813b7, RTL unchanged | 57,721 | +69.5 / +437.6 | +39.3 / +4.4 | 197 | 1,462 | pass | `make pnr-rpa_score_unit` |
+| score unit, 32 lanes | this one | 55,116 | +99.4 / +454.8 | +51.5 / +12.8 | 193 | 1,816 | pass | `make pnr-rpa_score_unit` |
 | softmax | this one | 33,890 | +202.7 / +989.0 | +54.2 / +1.7 | 201 | 4,181 | pass | `make pnr-rpa_softmax` |
 | value accumulator, 32 lanes | dd813b7, RTL since changed (front) | 54,691 | +36.7 / +430.3 | +47.3 / +10.3 | 198 | 1,411 | pass | `make pnr-rpa_value_acc` |
 | merge and write-back | dd813b7, RTL since changed (skid module, W channel) | 39,790 | +201.3 / +543.9 | +83.3 / +32.5 | 204 | 5,378 | pass | `make pnr-rpa_merge_wb` |
