@@ -966,11 +966,13 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. The front end, the KV read engine and the softmax were laid
-out on this revision, with the tap cell rule of the floorplan. The other
-four rows are of revision dd813b7, before that rule, and the value
-accumulator and the merge and write-back unit have changed since (the
-value front, the skid module and the W channel rule). Slacks are in ps
+pnr-<unit>``. The front end, the page walker, the KV read engine, the
+score unit and the softmax were laid out on this revision, with the tap
+cell rule of the floorplan. The value accumulator and the merge and
+write-back rows are of revision dd813b7, before that rule, and both units
+have changed since (the value front, the skid module and the W channel
+rule). Only checker files changed between the layouts of this revision,
+so the synthesized logic of every unit is the same for all of them. Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
 column gives the insertion delay at WC after extraction in ps: minimum,
@@ -978,18 +980,15 @@ median and maximum over flip-flops, and the maximum over macros. The run
 time adds up the flow steps from synthesis to the corner report, on a
 machine shared with other layouts.
 
-Of the rows of revision dd813b7, four continue runs that had stopped on
-the same RTL, settings and constraints: the score unit, the softmax and the merge and write-back unit
-in detailed routing, the value accumulator in placement. The second runs
-of the merge and write-back unit and of the value accumulator start at
-clock tree synthesis on the placement of their first runs. The run time
-counts the steps of the run that finished and leaves out the stopped
-attempts. The carry-save shape functions moved into a package
-(``rpa_csa_pkg``) after these runs. They only size the trees at
-elaboration, and ``yosys stat`` of the flattened top gives the same cells
-and wire bits before and after the move. A formal equivalence check of the
-32-lane score wrapper was started and stopped after 25 minutes without a
-result.
+The two rows of revision dd813b7 continue runs that had stopped on the
+same RTL, settings and constraints, the merge and write-back unit in
+detailed routing and the value accumulator in placement. Their second
+runs start at clock tree synthesis on the placement of their first runs.
+The run time counts the steps of the run that finished and leaves out the
+stopped attempts. The carry-save shape functions moved into a package
+(``rpa_csa_pkg``) after the value accumulator's run. They only size the
+trees at elaboration, and ``yosys stat`` of the flattened top gives the
+same cells and wire bits before and after the move.
 
 .. list-table::
    :header-rows: 1
@@ -1135,15 +1134,28 @@ Constraints.
   global-routed database), so extraction took at least 44 ps from it.
   The run took 2.94 hours on four threads beside the front end's and the
   softmax's layouts and several simulation builds, with 14.9 GB at peak.
+  Two further runs repaired the reader's hold to 70 ps from clock tree
+  synthesis on. The first stopped there with OpenROAD error ODB-1200,
+  because the hold repair took the SN output of a full-adder cell for a
+  load of the same cell's CON net (the Liberty cell has an arc from CON to
+  SN). The second kept the CON nets of the 24 adder cells out of the
+  repair and stopped at the resizer's cap of 20% new buffers (7,030), with
+  the worst slack of its hold repair stuck at -115.3 ps on the R data
+  register ``r_data_q[147]``. Neither setting was kept.
 - Command front end, this revision. The first clock tree synthesis
   stopped at the resizer's buffer cap (see the settings). The second, from
   the same placement with the cap at 40%, passes with 1,995 hold buffers
   against 1,969 before.
-- Score unit at 32 lanes. Its detailed router, alone on the machine with
-  eight threads, went from 10,330 violations after its first pass to none
-  and peaked at 15.7 GB. A first attempt beside other layouts had been
-  stopped by the kernel at 14 GB. WC setup is the tightest of the units
-  whose repair aims at zero.
+- Score unit at 32 lanes, this revision. Its detailed router ran on three
+  threads beside the page walker's and the value accumulator's layouts and
+  went from 9,994 violations after its first pass to none after the
+  seventh, with 13.8 GB at peak (15.7 GB on eight threads in the earlier
+  run). WC setup rose from +69.5 to +99.4 ps and is still the tightest of
+  the units whose repair aims at zero. Its worst IR drop, 13.2 mV, is the
+  largest of the units.
+- Page walker, this revision. It passes as before, with 2,475 router
+  violations after the first pass and none after the fourth, and BC hold
+  rose from +6.7 to +9.4 ps.
 - Softmax, this revision, with the skid module. It passes with the
   least BC hold margin of the units, +1.7 ps, and WC setup rose from
   +144.2 to +202.7 ps. IR drop is 1.6 mV at worst. Its run was paused for
@@ -1168,7 +1180,8 @@ Constraints.
   at -1.2 ps. The second run repaired setup to 30 ps past zero for this
   unit only, on the same placement, and passes at +36.7 ps.
 - Lane count of the two arrays. At 32 lanes the score unit and the value
-  accumulator took 1.40 and 1.67 hours and 15.7 and 15.5 GB. A 64-lane
+  accumulator took 1.40 and 1.67 hours and 15.7 and 15.5 GB in their runs
+  of revision dd813b7. A 64-lane
   wrapper would hold about twice the cells, and its router would need
   more memory than the 23 GB of the machine, so 32 lanes is the largest
   count laid out. This is an estimate from the 32-lane runs; no 64-lane

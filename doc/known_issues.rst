@@ -27,20 +27,22 @@ needs every feature and no known data corruption or hang.
        (``FAx1``) for a load of the cell's own CON net. In the second, with
        the CON nets of the 24 adder cells marked dont_touch, the repair
        reached the resizer's cap of new buffers (7,030 buffers, 20%) with
-       the R data register ``r_data_q[147]`` still 115.3 ps short of the
-       70 ps target, and the run stopped. Both settings were taken back. A
+       the worst slack of its hold repair stuck at -115.3 ps on the R data
+       register ``r_data_q[147]``, and the run stopped. Both settings were taken back. A
        margin between 40 and 70 ps with a raised buffer cap, as the front
        end has, is the next attempt (see the item on thin BC hold below).
    * - Layouts of this revision are incomplete
      - The merge and write-back unit (skid module, W channel rule) and
-       the value accumulator (front paths) changed after their layouts,
-       and the page walker and the score unit were last laid out before
-       the tap cell rule of the floorplan. Their rows in
-       the README are of revision dd813b7. The full-width arrays have not been taken through global routing
-       (``make pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``).
+       the value accumulator (front paths) changed after their layouts, and
+       their rows in the README are of revision dd813b7. Their layouts on
+       this revision were started beside other layouts and stopped in
+       detailed routing before they finished. The full-width arrays, which
+       must run alone on the machine, have not been taken through global
+       routing (``make pnr-full-rpa_score_unit``, ``make
+       pnr-full-rpa_value_acc``).
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
-       medians of 162 to 257 ps at WC over the seven units. A tighter pair would need fewer hold
+       medians of 162 to 253 ps at WC over the seven units. A tighter pair would need fewer hold
        buffers at the outputs of the small units and at the inputs of the
        reader, and needs another round of layouts.
    * - Hold slack after extraction is thin at BC

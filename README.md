@@ -116,7 +116,7 @@ are needed; `.ci/run` installs the Python package.
 | standard-cell area, macros excluded | under 50,000 um2 | 45,004 um2 | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +273 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end and the softmax pass, the KV read engine misses BC hold by 6.0 ps, and the other rows are of revision dd813b7 (table below) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end, the page walker, the score unit and the softmax pass, the KV read engine misses BC hold by 6.0 ps, and the value accumulator and merge and write-back rows are of revision dd813b7 (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal-rob` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal-stage` |
 | AR channel rules, burst shape, outstanding bound, slot ownership, `rready` | proof | unbounded proofs pass (issue stage with 4 slots and 2 IDs; reset rules on the full reader) | `make formal-ar` |
