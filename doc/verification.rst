@@ -442,7 +442,9 @@ harmless change of issue timing as well. A k-induction proof at a small
 depth shows a fault beyond its base case only as a failed induction step,
 with no trace. The write master proof therefore runs its induction at depth
 6, and the queue proof keeps its bounded check, so that a fault in the
-first cycles after reset gives a counterexample.
+first cycles after reset gives a counterexample. For a deeper trace of the
+write master, its task ``bmc`` (``sby -f wb.sby bmc`` in ``dv/formal/wb``,
+abc bmc3 to depth 20, about 4 minutes) runs outside ``make formal``.
 
 Coverage
 --------
