@@ -30,29 +30,6 @@ module rpa_kv_reader_ar_formal
   localparam int unsigned RemainWidth = $bits(cmd.beats);
   localparam int unsigned ArWidth = IdWidth + AddrWidth + 8 + 3 + 2 + 4 + 3;
 
-  typedef struct packed {
-    rd_kind_e                  kind;
-    tag_t                      tag;
-    fmt_e                      fmt;
-    logic                      dim128;
-    row_t                      first;
-    row_t                      last;
-    logic [BlockWidth-1:0]     block;
-    logic [2:0]                offset;
-    logic [RemainWidth-1:0]    remaining;
-    logic [PageBurstWidth-1:0] burst;
-    logic [PageBurstWidth-1:0] burst_first;
-    logic [PageBurstWidth-1:0] burst_last;
-    logic                      value_phase;
-    logic [BlockWidth-1:0]     value_block;
-  } cursor_t;
-
-  typedef struct packed {
-    logic [SlotWidth-1:0] slot;
-    addr_t                addr;
-    logic [7:0]           len;
-  } burst_t;
-
   // DESIGN UNDER PROOF
   logic                                  cmd_ready;
   logic                                  alloc;
@@ -156,132 +133,111 @@ module rpa_kv_reader_ar_formal
   logic                      next_valid;  // accepted, waiting for the generator
   rd_cmd_t                   next_cmd;
   logic                      current_valid;
-  cursor_t                   current;
-  cursor_t                   loaded;
-  logic [               7:0] first_beat;
-  logic [               7:0] last_beat;
+  rd_kind_e                  current_kind;
+  tag_t                      current_tag;
+  fmt_e                      current_fmt;
+  logic                      current_dim128;
+  row_t                      current_first;
+  row_t                      current_last;
+  logic [    BlockWidth-1:0] current_block;
+  logic [               2:0] current_offset;
+  logic [   RemainWidth-1:0] current_remaining;
+  logic [PageBurstWidth-1:0] current_burst;
+  logic [PageBurstWidth-1:0] current_burst_first;
+  logic [PageBurstWidth-1:0] current_burst_last;
+  logic                      current_value_phase;
+  logic [    BlockWidth-1:0] current_value_block;
   logic                      is_page;
-  logic                      is_linear;
   logic                      is_end;
-  logic [               3:0] room;
+  logic                      is_linear;
   logic [               3:0] length;
   logic                      last_burst;
   logic                      drop;
   logic                      emit;
-  logic                      done;
   logic                      load;
-  logic                      cmd_taken;
-
-  // First and last burst of a page from the row size in beats.
-  assign first_beat = 8'(next_cmd.first) * 8'(row_beats(next_cmd.fmt, next_cmd.dim128));
-  assign last_beat  = 8'(next_cmd.last) * 8'(row_beats(next_cmd.fmt, next_cmd.dim128));
-
-  always_comb begin
-    loaded.kind        = next_cmd.kind;
-    loaded.tag         = next_cmd.tag;
-    loaded.fmt         = next_cmd.fmt;
-    loaded.dim128      = next_cmd.dim128;
-    loaded.first       = next_cmd.first;
-    loaded.last        = next_cmd.last;
-    loaded.remaining   = next_cmd.beats;
-    loaded.burst_first = PageBurstWidth'(first_beat / 8);
-    loaded.burst_last  = PageBurstWidth'(last_beat / 8);
-    loaded.burst       = loaded.burst_first;
-    loaded.value_phase = 1'b0;
-    loaded.value_block = next_cmd.v_addr[AddrWidth-1-:BlockWidth] + BlockWidth'(loaded.burst_first);
-    if (next_cmd.kind == RD_PAGE) begin
-      loaded.block  = next_cmd.addr[AddrWidth-1-:BlockWidth] + BlockWidth'(loaded.burst_first);
-      loaded.offset = '0;
-    end else begin
-      loaded.block  = next_cmd.addr[AddrWidth-1-:BlockWidth];
-      loaded.offset = next_cmd.addr[7:5];
-    end
-  end
-
-  assign is_page    = (current.kind == RD_PAGE);
-  assign is_end     = (current.kind == RD_END);
-  assign is_linear  = current.kind inside {RD_TABLE, RD_QUERY, RD_PARTIAL};
-  assign room       = 4'd8 - 4'(current.offset);
-  assign length     = (is_linear && current.remaining < RemainWidth'(room)) ? 4'(current.remaining) : room;
-  assign last_burst = is_end || (is_page && current.value_phase && current.burst == current.burst_last)
-      || (is_linear && current.remaining <= RemainWidth'(room));
-
-  // Failed jobs and unknown or empty commands leave without bursts.
-  assign drop = current_valid && !is_end
-      && (failed_jobs[current.tag] || !(is_page || is_linear) || (is_linear && current.remaining == '0));
 
   // SLOTS AND AR QUEUE
-  logic [ SlotWidth-1:0] slot_tail;
-  logic [ SlotWidth-1:0] slot_head;
-  logic [CountWidth-1:0] occupied;
-  logic                  slot_release;
-  burst_t                pending         [2];
-  logic                  pending_write;
-  logic                  pending_read;
-  logic [           1:0] pending_count;
-  burst_t                expected;
-  logic                  ar_taken;
+  logic [ SlotWidth-1:0]          slot_tail;
+  logic [ SlotWidth-1:0]          slot_head;
+  logic [CountWidth-1:0]          occupied;
+  logic                           slot_release;
+  logic [1:0][SlotWidth-1:0]      pending_slot;
+  addr_t [1:0]                    pending_addr;
+  logic [1:0][7:0]                pending_len;
+  logic                           pending_write;
+  logic                           pending_read;
+  logic [1:0]                     pending_count;
+  logic [ SlotWidth-1:0]          expected_slot;
+  addr_t                          expected_addr;
+  logic [7:0]                     expected_len;
+  logic                           ar_taken;
 
-  assign emit = current_valid && !drop && slot_free && (is_end || pending_count != 2'd2);
-  assign done = drop || (emit && last_burst);
-  assign load = next_valid && (!current_valid || done);
-  assign cmd_taken = cmd_valid && cmd_ready;
+  // Queued bursts carry the slot of the harness counter because the reorder buffer helpers
+  // index by slot.
+  rpa_kv_reader_issue_model #(
+      .SlotWidth(SlotWidth)
+  ) u_model (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmd_valid          (cmd_valid),
+      .cmd_ready          (cmd_ready),
+      .cmd                (cmd),
+      .failed_jobs        (failed_jobs),
+      .slot_free          (slot_free),
+      .alloc              (alloc),
+      .alloc_end          (alloc_end),
+      .alloc_slot         (slot_tail),
+      .arvalid            (arvalid),
+      .arready            (arready),
+      .next_valid         (next_valid),
+      .next_cmd           (next_cmd),
+      .current_valid      (current_valid),
+      .current_kind       (current_kind),
+      .current_tag        (current_tag),
+      .current_fmt        (current_fmt),
+      .current_dim128     (current_dim128),
+      .current_first      (current_first),
+      .current_last       (current_last),
+      .current_block      (current_block),
+      .current_offset     (current_offset),
+      .current_remaining  (current_remaining),
+      .current_burst      (current_burst),
+      .current_burst_first(current_burst_first),
+      .current_burst_last (current_burst_last),
+      .current_value_phase(current_value_phase),
+      .current_value_block(current_value_block),
+      .is_page            (is_page),
+      .is_end             (is_end),
+      .is_linear          (is_linear),
+      .length             (length),
+      .last_burst         (last_burst),
+      .drop               (drop),
+      .emit               (emit),
+      .load               (load),
+      .pending_slot       (pending_slot),
+      .pending_addr       (pending_addr),
+      .pending_len        (pending_len),
+      .pending_write      (pending_write),
+      .pending_read       (pending_read),
+      .pending_count      (pending_count),
+      .expected_slot      (expected_slot),
+      .expected_addr      (expected_addr),
+      .expected_len       (expected_len)
+  );
 
   assign slot_release = (head_valid && head_ready && (head_end || head_last)) || head_drop;
-  assign expected = pending[pending_read];
-  assign ar_taken = arvalid && arready;
+  assign ar_taken     = arvalid && arready;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
     if (!rst_n) begin
-      next_valid    <= 1'b0;
-      current_valid <= 1'b0;
-      slot_tail     <= '0;
-      slot_head     <= '0;
-      occupied      <= '0;
-      pending_write <= 1'b0;
-      pending_read  <= 1'b0;
-      pending_count <= '0;
+      slot_tail <= '0;
+      slot_head <= '0;
+      occupied  <= '0;
     end else begin
-      // Commands
-      if (cmd_taken) next_valid <= 1'b1;
-      else if (load) next_valid <= 1'b0;
-      if (cmd_taken) next_cmd <= cmd;
-      if (load) current_valid <= 1'b1;
-      else if (done) current_valid <= 1'b0;
-
-      // Cursor
-      if (load) begin
-        current <= loaded;
-      end else if (emit && !last_burst) begin
-        if (is_page && current.burst == current.burst_last) begin
-          current.value_phase <= 1'b1;
-          current.block       <= current.value_block;
-          current.burst       <= current.burst_first;
-        end else begin
-          current.block     <= current.block + 1'b1;
-          current.offset    <= '0;
-          current.remaining <= current.remaining - RemainWidth'(length);
-          current.burst     <= current.burst + 1'b1;
-        end
-      end
-
-      // Slots
       if (alloc) slot_tail <= slot_tail + 1'b1;
       if (slot_release) slot_head <= slot_head + 1'b1;
       occupied <= occupied + CountWidth'(alloc) - CountWidth'(slot_release);
-
-      // Bursts waiting for their AR handshake
-      if (alloc && !alloc_end) begin
-        pending[pending_write] <= '{
-            slot: slot_tail,
-            addr: {current.block, current.offset, 5'b0},
-            len: 8'(length - 1'b1)
-        };
-        pending_write <= !pending_write;
-      end
-      if (ar_taken) pending_read <= !pending_read;
-      pending_count <= pending_count + 2'(alloc && !alloc_end) - 2'(ar_taken);
     end
   end
 
@@ -386,8 +342,8 @@ module rpa_kv_reader_ar_formal
       // Bursts as the commands give them
       assert (arvalid == (pending_count != '0));
       if (arvalid) begin
-        assert (arid == IdWidth'(expected.slot % Ids));
-        assert (arlen == expected.len);
+        assert (arid == IdWidth'(expected_slot % Ids));
+        assert (arlen == expected_len);
       end
 
       // Slot allocation
@@ -395,21 +351,21 @@ module rpa_kv_reader_ar_formal
       assert (alloc == emit);
       if (alloc) begin
         assert (alloc_end == is_end);
-        assert (alloc_tag == current.tag);
+        assert (alloc_tag == current_tag);
       end
       if (alloc && !is_end) begin
         assert (alloc_len == BeatWidth'(length - 1'b1));
-        assert (alloc_info.fmt == current.fmt && alloc_info.dim128 == current.dim128);
-        assert (alloc_info.first == current.first && alloc_info.last == current.last);
-        assert (alloc_info.page_start == (is_page && current.burst == current.burst_first));
-        assert (alloc_info.page_end == (is_page && current.burst == current.burst_last));
+        assert (alloc_info.fmt == current_fmt && alloc_info.dim128 == current_dim128);
+        assert (alloc_info.first == current_first && alloc_info.last == current_last);
+        assert (alloc_info.page_start == (is_page && current_burst == current_burst_first));
+        assert (alloc_info.page_end == (is_page && current_burst == current_burst_last));
         if (is_page) begin
-          assert (alloc_info.dest == (current.value_phase ? DEST_VALUE : DEST_KEY));
-          assert (alloc_info.burst == current.burst);
+          assert (alloc_info.dest == (current_value_phase ? DEST_VALUE : DEST_KEY));
+          assert (alloc_info.burst == current_burst);
         end
-        if (current.kind == RD_TABLE) assert (alloc_info.dest == DEST_TABLE);
-        if (current.kind == RD_QUERY) assert (alloc_info.dest == DEST_QUERY);
-        if (current.kind == RD_PARTIAL) assert (alloc_info.dest == DEST_PARTIAL);
+        if (current_kind == RD_TABLE) assert (alloc_info.dest == DEST_TABLE);
+        if (current_kind == RD_QUERY) assert (alloc_info.dest == DEST_QUERY);
+        if (current_kind == RD_PARTIAL) assert (alloc_info.dest == DEST_PARTIAL);
       end
     end
 
@@ -431,7 +387,7 @@ module rpa_kv_reader_ar_formal
   assign pending_valid[1] = (pending_count == 2'd2) || (pending_count == 2'd1 && pending_read);
 
   always_ff @(posedge clk) begin
-    if (Group == 2 && started && rst_n && arvalid) assert (araddr == expected.addr);
+    if (Group == 2 && started && rst_n && arvalid) assert (araddr == expected_addr);
 
     if (Group == 2 && started && rst_n) begin
 
@@ -439,16 +395,16 @@ module rpa_kv_reader_ar_formal
       if (next_valid) assert (next_cmd == u_issue.cmd_q);
       assert (current_valid == u_issue.gen_valid);
       if (current_valid) begin
-        assert (current.kind == u_issue.gen_kind && current.tag == u_issue.gen_tag);
-        assert (current.fmt == u_issue.gen_fmt && current.dim128 == u_issue.gen_dim128);
-        assert (current.first == u_issue.gen_first && current.last == u_issue.gen_last);
-        assert (current.block == u_issue.gen_block && current.offset == u_issue.gen_offset);
-        assert (current.remaining == u_issue.gen_remaining);
-        assert (current.burst == u_issue.gen_burst);
-        assert (current.burst_first == u_issue.gen_burst_first);
-        assert (current.burst_last == u_issue.gen_burst_last);
-        assert (current.value_phase == u_issue.gen_value_phase);
-        assert (current.value_block == u_issue.gen_value_block);
+        assert (current_kind == u_issue.gen_kind && current_tag == u_issue.gen_tag);
+        assert (current_fmt == u_issue.gen_fmt && current_dim128 == u_issue.gen_dim128);
+        assert (current_first == u_issue.gen_first && current_last == u_issue.gen_last);
+        assert (current_block == u_issue.gen_block && current_offset == u_issue.gen_offset);
+        assert (current_remaining == u_issue.gen_remaining);
+        assert (current_burst == u_issue.gen_burst);
+        assert (current_burst_first == u_issue.gen_burst_first);
+        assert (current_burst_last == u_issue.gen_burst_last);
+        assert (current_value_phase == u_issue.gen_value_phase);
+        assert (current_value_block == u_issue.gen_value_block);
       end
       assert (pending_count == u_issue.u_ar_queue.count && pending_count != 2'd3);
       assert (pending_read == u_issue.u_ar_queue.read_ptr);
@@ -457,7 +413,7 @@ module rpa_kv_reader_ar_formal
       for (int entry = 0; entry < 2; entry++) begin
         if (pending_valid[entry])
           assert (u_issue.u_ar_queue.entries[entry]
-                  == {IdWidth'(pending[entry].slot % Ids), pending[entry].addr, pending[entry].len});
+                  == {IdWidth'(pending_slot[entry] % Ids), pending_addr[entry], pending_len[entry]});
       end
       assert (slot_tail == u_rob.tail);
     end
@@ -482,9 +438,9 @@ module rpa_kv_reader_ar_formal
       if (alloc && !alloc_end) assert (alloc_len == BeatWidth'(length - 1'b1));
       for (int entry = 0; entry < 2; entry++) begin
         if (pending_valid[entry]) begin
-          assert (!u_rob.slot_end[pending[entry].slot]);
-          assert (u_rob.slot_len[pending[entry].slot] == BeatWidth'(pending[entry].len));
-          assert (u_rob.arrived[pending[entry].slot] == '0);
+          assert (!u_rob.slot_end[pending_slot[entry]]);
+          assert (u_rob.slot_len[pending_slot[entry]] == BeatWidth'(pending_len[entry]));
+          assert (u_rob.arrived[pending_slot[entry]] == '0);
         end
       end
     end
@@ -514,11 +470,11 @@ module rpa_kv_reader_ar_formal
       end
       pending_here = '0;
       for (int entry = 0; entry < 2; entry++) begin
-        if (pending_valid[entry] && pending[entry].slot % Ids == id) pending_here++;
+        if (pending_valid[entry] && pending_slot[entry] % Ids == id) pending_here++;
       end
       older_position = accepted_count[id] + RoundCountWidth'(last_held);
       newer_position = older_position
-          + RoundCountWidth'(pending_valid[pending_read] && expected.slot % Ids == id);
+          + RoundCountWidth'(pending_valid[pending_read] && expected_slot % Ids == id);
     end
 
     always_ff @(posedge clk) begin
@@ -554,12 +510,12 @@ module rpa_kv_reader_ar_formal
           end
         end
 
-        if (pending_valid[pending_read] && expected.slot % Ids == id) begin
-          assert (queued_slot[older_position] == expected.slot);
+        if (pending_valid[pending_read] && expected_slot % Ids == id) begin
+          assert (queued_slot[older_position] == expected_slot);
           if (older_position == '0) assert (u_rob.id_beat[id] == '0 && !beat_held);
         end
-        if (pending_valid[!pending_read] && pending[!pending_read].slot % Ids == id) begin
-          assert (queued_slot[newer_position] == pending[!pending_read].slot);
+        if (pending_valid[!pending_read] && pending_slot[!pending_read] % Ids == id) begin
+          assert (queued_slot[newer_position] == pending_slot[!pending_read]);
           if (newer_position == '0) assert (u_rob.id_beat[id] == '0 && !beat_held);
         end
       end
@@ -594,8 +550,8 @@ module rpa_kv_reader_ar_formal
       cover (r_taken && rresp[1]);
       cover (interleaved);
       cover (reset_with_bursts && ar_taken);
-      cover (drop && failed_jobs[current.tag]);
-      cover (alloc && is_page && current.value_phase && last_burst);
+      cover (drop && failed_jobs[current_tag]);
+      cover (alloc && is_page && current_value_phase && last_burst);
       cover (cmd_valid && !cmd_ready);
     end
   end
