@@ -437,8 +437,9 @@ The induction proofs (``formal-ar``, ``formal-wb``, ``formal-apb`` and
 registers of the design, and these invariants are proved with the
 properties. A change of those internals that keeps every rule can therefore
 fail a proof until its invariants are updated. The ``formal-ar`` proof is
-exact to the cycle against its model of the issue stage, so it fails on a
-harmless change of issue timing as well. A k-induction proof at a small
+exact to the cycle against its model of the issue stage
+(``rpa_kv_reader_issue_model``, the same module that the issue checker runs
+in simulation), so it fails on a harmless change of issue timing as well. A k-induction proof at a small
 depth shows a fault beyond its base case only as a failed induction step,
 with no trace. The write master proof therefore runs its induction at depth
 6, and the queue proof keeps its bounded check, so that a fault in the
@@ -451,9 +452,10 @@ Coverage
 
 ``make coverage`` rebuilds the unit and top-level testbenches with line and
 branch coverage, runs the same tests and seeds, and merges the results. It
-fails below 90% of the lines or branches of the shipped RTL (checkers and
-macro models excluded), or if a cover point of ``dv/coverage/rpa_cover.sv``
-is not hit. The cover points are bound to the top's ports and follow the
+fails below 90% of the lines or branches of the shipped RTL, or if a cover
+point of ``dv/coverage/rpa_cover.sv`` is not hit. The shipped RTL is the
+list of ``rtl/rpa.f``, so the checkers, their models and the macro models
+are left out. The cover points are bound to the top's ports and follow the
 tests above and the review table. Every exclusion is listed with its reason
 in ``dv/coverage/exclusions.txt``.
 

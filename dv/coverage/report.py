@@ -4,6 +4,7 @@ import collections
 import os
 import re
 import sys
+from pathlib import Path
 
 LIMIT = 90.0
 COVER_FILE = "dv/coverage/rpa_cover.sv"
@@ -11,9 +12,26 @@ ARM_KINDS = {"if", "elsif", "else", "case"}
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
+ROOT = Path(__file__).resolve().parents[2]
+
+
+# The shipped RTL is what the synthesis file list names, so checkers, their
+# models and the macro models stay out of the figures.
+def list_files(list_file):
+    files = []
+    for entry in list_file.read_text().split():
+        if entry == "-F":
+            continue
+        path = list_file.parent / entry
+        files += list_files(path) if entry.endswith(".f") else [path.resolve().relative_to(ROOT).as_posix()]
+    return files
+
+
+SHIPPED = set(list_files(ROOT / "rtl" / "rpa.f"))
+
+
 def shipped(path):
-    return (path.startswith("rtl/") and path.endswith(".sv") and not path.startswith("rtl/checkers/")
-            and not path.startswith("rtl/macros/") and not path.endswith("_chk.sv"))
+    return path in SHIPPED
 
 
 def line_set(text):

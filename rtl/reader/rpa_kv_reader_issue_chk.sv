@@ -61,7 +61,7 @@ module rpa_kv_reader_issue_chk
   addr_t                     expected_addr;
   logic [               7:0] expected_len;
 
-  // Unread model outputs
+  // The checker reads only part of the model outputs
   /* verilator lint_off UNUSEDSIGNAL */
   rd_cmd_t                   next_cmd;
   logic                      current_valid;
