@@ -13,9 +13,10 @@ summary of area per unit, the inferred arrays and setup timing at the slow
 corner (``synth_summary.txt`` and ``synth_paths.rpt`` in the reports folder
 under ``build/synth``). The summary ends with the two checks, area under
 50,000 um2 and at least 222 ps of setup slack before placement, and the
-report step fails when a section is missing. ``make synth-unit UNIT=<unit>``
-does the same for one unit in its flat-port wrapper under ``syn/units``,
-against the unit's allocation. ``make synth-flat`` synthesizes the design
+report step fails when a section is missing or either check is missed.
+``make synth-unit UNIT=<unit>`` does the same for one unit in its flat-port
+wrapper under ``syn/units``, against the unit's allocation, and only warns
+on a missed check. ``make synth-flat`` synthesizes the design
 with every unit flattened and traces the paths that leave the front end's
 descriptor store (see Descriptor path below). ``make pnr`` lays out units
 one at a time (see Layout below). The targets need
@@ -52,8 +53,8 @@ platform default.
   layout. Both corner library lists include the macro Liberty.
 - ``SYNTH_KEEP_MODULES`` keeps the seven units as modules so that the area
   report splits by unit. Everything inside a unit is flattened.
-- ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*`` are needed
-  because the macros are abstracts with no layout.
+- ``GDS_ALLOW_EMPTY = fake.*`` is needed because the macros are abstracts
+  with no layout.
 - The layout settings follow the synthesis settings in the same file (see
   Layout below).
 
@@ -767,8 +768,8 @@ lanes and a head dimension scaled with them. It keeps the control, the
 queues and the macros of the full unit. It does not show the broadcast
 wires of the query, key and probability rows across the full-width array,
 nor the maximum tree over 128 lanes, which are the longest wires of the
-full units. At 32 lanes the two units synthesize to 51,319 and 49,087
-cells, more than any whole unit, so no larger count was tried.
+full units. At 32 lanes each of the two units synthesizes to more cells
+than any whole unit (see Results above), so no larger count was tried.
 
 A unit passes when every net is routed, the detailed router leaves no
 violation, and neither setup nor hold slack after extraction is negative at

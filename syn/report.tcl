@@ -21,9 +21,10 @@ set units {
 }
 set area_budget 50000
 set top_module rpa_top
+set unit_run [info exists ::env(RPA_UNIT)]
 
 # A unit run keeps only the unit, instantiated as u_unit in its wrapper.
-if { [info exists ::env(RPA_UNIT)] } {
+if { $unit_run } {
   foreach {instance unit budget} $units {
     if { $unit == $::env(RPA_UNIT) } {
       set area_budget $budget
@@ -219,15 +220,24 @@ foreach path_end $data_ends {
 say ""
 
 # VERDICT
+set missed {}
 say "Checks"
+set area_met [expr { $total_area < $area_budget }]
 say [format "  standard-cell area %.0f um2 against %d: %s" $total_area $area_budget \
-  [expr { $total_area < $area_budget ? "met" : "missed" }]]
+  [expr { $area_met ? "met" : "missed" }]]
+if { !$area_met } {
+  lappend missed "standard-cell area"
+}
 if { [llength $data_ends] == 0 } {
   lappend missing "setup paths"
 } else {
   set worst [get_property [lindex $data_ends 0] slack]
+  set slack_met [expr { $worst >= $slack_margin }]
   say [format "  worst data path slack %.0f ps against %d ps: %s" $worst $slack_margin \
-    [expr { $worst >= $slack_margin ? "met" : "missed" }]]
+    [expr { $slack_met ? "met" : "missed" }]]
+  if { !$slack_met } {
+    lappend missed "setup slack margin"
+  }
 }
 close $summary
 
@@ -240,3 +250,15 @@ if { [llength $missing] > 0 } {
 set detail $::env(REPORTS_DIR)/synth_paths.rpt
 report_checks -path_delay max -corner $timing_corner -group_path_count $path_count \
   -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 > $detail
+
+# A unit run only warns. Its area target is our own allocation, and its
+# ports carry the assumed SDC delays, so a port path can miss the margin
+# that the full design meets (the value accumulator's tile_whead input).
+if { [llength $missed] > 0 } {
+  if { $unit_run } {
+    puts "report: warning, missed in the unit run: [join $missed {, }]"
+  } else {
+    puts "report: missed target: [join $missed {, }]"
+    exit 1
+  }
+}
