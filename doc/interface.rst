@@ -172,7 +172,8 @@ Registers
    * - 0x018
      - ``REFUSED``
      - RO
-     - refused doorbells, saturating at 0xFFFF_FFFF
+     - doorbells refused because the queue was full, saturating at
+       0xFFFF_FFFF
    * - 0x020
      - ``CNT_CYCLES``
      - RO
@@ -198,7 +199,8 @@ Registers
      - RO
      - entry i = 0 to 15: [1:0] state, [5:4] error code, [8] NaN seen
 
-Reads of a write-only register return zero. Counters are 32 bits and wrap.
+Every register except ``ID`` resets to zero. Reads of a write-only register
+return zero. Counters are 32 bits and wrap.
 A write to ``CNT_CLEAR`` with bit 0 set has priority over the events of its
 own cycle. An R beat, score event or busy cycle in the cycle of the write is
 lost, and counting resumes in the next cycle, the one in which
@@ -465,7 +467,8 @@ A job reads exactly the following, each byte at most once:
 
 Two entries that name the same physical page cause that page's bursts to be
 read once for each logical page. Block-table blocks are read ahead of the
-pages that use them. Nothing else is read.
+pages that use them. Nothing else is read. A job with a read error may stop
+at any point of this list.
 
 A job's reads may start before earlier jobs complete, so the inputs of a job
 must not overlap the output of an earlier job in the queue. If they do, the
@@ -482,7 +485,8 @@ AXI writes
 
 Every write burst is INCR with ``awid`` 0, ``awsize`` 5, ``awcache``
 4'b0011 and ``awprot`` 3'b000, and never crosses a 256-byte boundary. Every
-write strobe is set. At most 4 write bursts are outstanding.
+write strobe is set. At most 4 write bursts are outstanding, counted from
+the cycle in which ``m_axi_awvalid`` rises for a burst to its B handshake.
 ``m_axi_bready`` is high in every cycle in which ``rst_n`` is high.
 
 The W beats of a burst never wait for its AW handshake. ``m_axi_wvalid``

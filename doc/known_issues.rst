@@ -49,7 +49,7 @@ needs every feature and no known data corruption or hang.
      - Global routing estimates the clock wires slower than they extract,
        so a path from a register to an output port loses 30 to 45 ps of
        hold slack at BC after extraction, and nothing repairs hold after
-       detailed routing. The units that pass end between +1.7 and +16.0 ps
+       detailed routing. The units that pass end between +1.7 and +15.6 ps
        of BC hold at a 40 ps repair margin, the KV read engine of this
        revision ends at -6.0 ps, and the merge and write-back unit needed
        a 70 ps margin after its first layout ended at -3.6 ps. A
