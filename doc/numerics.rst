@@ -28,7 +28,8 @@ Every FP32 result is the exact value of its operation rounded once by RNE to
 FP32 with gradual underflow: results below 2^-126 in magnitude are rounded to
 the subnormal grid of 2^-149, and results of magnitude 2^128 or more after
 rounding become infinities of the same sign. An exact result of zero is +0,
-whatever the signs of the operands. FP32 inputs are taken at their IEEE value,
+whatever the signs of the operands. An inexact result that rounds to zero
+keeps the sign of the exact result. FP32 inputs are taken at their IEEE value,
 subnormals included. Infinity and NaN follow IEEE 754: NaN in gives NaN out,
 infinity times zero and infinity minus infinity give NaN, and infinity
 otherwise survives with its sign.
@@ -105,7 +106,8 @@ An aligned sum of n lanes with fraction width F turns lane products
    is ``S * 2^(Emax - F)``.
 4. If any lane is NaN, or lanes hold both plus and minus infinity, the sum is
    NaN. Otherwise if a lane holds an infinity, the sum is that infinity.
-   Otherwise it is the finite part rounded to FP32.
+   Otherwise it is the finite part rounded to FP32. The score dot product
+   keeps its exact finite part instead (see Scores).
 
 The truncation in step 2 is the only loss before the single rounding. The
 value partial with BF16 values truncates each half of a lane apart (Value
@@ -121,26 +123,51 @@ accumulation below).
    * - score dot product
      - d
      - 16 bits (query BF16 times key)
-     - 8
+     - 15
    * - page sum of probabilities
      - 16 tokens
-     - 22 bits (probability)
+     - 24 bits (probability)
      - 4
    * - value partial sum
      - 16 tokens
-     - 30 bits (probability times value)
+     - 32 bits (probability times value)
      - 4
 
 Scores
 ------
 
-The job constant is ``C = mul(K_SCALE, c_d)``, where ``c_64`` is 0x3E38_AA3B
-and ``c_128`` is 0x3E02_93EE (log2(e) / sqrt(d) rounded to FP32).
+Scores are kept in fixed point from the dot product to the exponent, so that
+the only losses before the probability are the alignment of step 2 and two
+truncations whose errors are below 2^-29 of the score.
+
+The scale constant of head dimension d is ``c_d = c_sig * 2^-34`` with
+``c_sig`` = 0xB8AA_3B29 for d = 64 and 0x8293_EDEC for d = 128, which is
+log2(e) / sqrt(d) rounded to 32 significant bits. ``K_SCALE`` is taken as
+``(-1)^s_K * M_K * 2^E_K``, with the 24-bit significand M_K and E_K of its
+FP32 encoding (subnormals included). The job constant is
+``C = (-1)^s_K * C_sig * 2^(E_K - 10)`` with ``C_sig = floor(M_K * c_sig /
+2^24)``, so C_sig is zero exactly when ``K_SCALE`` is zero.
 
 For each head h and attended token t, the raw score is the aligned sum over
 j = 0 to d - 1 of the products of query element q[h][j] (BF16) and key
-element k[t][j], and the score is ``s = mul(raw, C)``. The score of a token
-that is not attended is minus infinity, whatever its key holds.
+element k[t][j], as the exact integer S with ``raw = S * 2^(Emax - 15)``, or
+a NaN or an infinity by step 4 of the aligned sum. The score is:
+
+- NaN if the raw score or ``K_SCALE`` is NaN, if the raw score is infinite
+  and ``K_SCALE`` is zero, or if the raw score is zero (S = 0 and no
+  infinite lane) and ``K_SCALE`` is infinite;
+- otherwise an infinity if the raw score or ``K_SCALE`` is infinite, with
+  the sign of their product;
+- otherwise the finite value ``s = floor(V) * 2^-24`` with
+  ``V = (-1)^s_K * S * C_sig * 2^(Emax + E_K - 1)``, saturated to -2^16 and
+  2^16 - 2^-24.
+
+A finite score is therefore an integer number of 2^-24 steps, held as a
+41-bit signed value. Saturation does not change any probability, because
+every score of 2^15 or more already reaches the top of the running maximum
+and every score below -2^15 - 256 gives a zero probability. A finite product
+never becomes an infinity. The score of a token that is not attended is
+minus infinity, whatever its key holds.
 
 Softmax
 -------
@@ -152,8 +179,7 @@ order, as follows.
 
 1. Poison. A score that is NaN or plus infinity sets the head's poison bit
    and is then treated as minus infinity for the rest of these steps.
-2. Page maximum. ``Mp`` is the largest score of the page (minus and plus zero
-   are equal). If ``Mp`` is minus infinity, the page leaves m, l and the
+2. Page maximum. ``Mp`` is the largest score of the page. If ``Mp`` is minus infinity, the page leaves m, l and the
    empty bit unchanged, its probabilities are all zero, and its shift is 0
    and it is not fresh.
 3. Running maximum. ``c = ceil(Mp)``, saturated to -32768 to 32767. If the
@@ -161,21 +187,24 @@ order, as follows.
    Otherwise ``m' = max(m, c)`` and the shift is ``min(m' - m, 511)``. The
    empty bit is cleared and m becomes ``m'``.
 4. Probabilities. A token with score minus infinity has probability exactly
-   zero. For any other score s, ``X = floor(s * 2^22) - m' * 2^22``, computed
-   exactly; X above 0 is set to 0. If ``X < -255 * 2^22`` the probability is
-   exactly zero. Otherwise ``n = floor(X / 2^22)`` (from -255 to 0),
-   ``f = X - n * 2^22`` (22 bits), ``j = f >> 16`` and ``r = f mod 2^16``,
+   zero. For any other score s, ``X = (s - m') * 2^24``, an exact integer;
+   X above 0 is set to 0. If ``X < -254 * 2^24`` the probability is exactly
+   zero. Otherwise ``n = floor(X / 2^24)`` (from -254 to 0),
+   ``f = X - n * 2^24`` (24 bits), ``j = f >> 18`` and ``r = f mod 2^18``,
    and
 
-   - ``T[j] = round(2^(j / 64) * 2^23)`` for j = 0 to 63, rounded half away
+   - ``T[j] = round(2^(j / 64) * 2^27)`` for j = 0 to 63, rounded half away
      from zero;
-   - ``Q = 2^24 + ((r * 45426) >> 14) + ((r * r * 15743) >> 36)``;
-   - ``P = min((T[j] * Q) >> 26, 2^22 - 1)``.
+   - ``h = r >> 9``;
+   - ``Q = 2^27 + ((r * 11629080) >> 21) + ((r * r * 15743) >> 37)
+     + ((h * h * h * 227) >> 30)``;
+   - ``P = min((T[j] * Q + 2^30) >> 31, 2^24 - 1)``.
 
-   The probability is ``P * 2^(n - 21)``, a 22-bit significand and an
-   exponent from -276 to -21.
+   The probability is ``P * 2^(n - 23)``, a 24-bit significand and an
+   exponent from -277 to -23. It lies within 2^-23.5 of ``2^(X / 2^24)``
+   relative to that value.
 5. Page sum. ``sum`` is the aligned sum of the page's 16 probabilities as
-   lanes (sign 0, M = P, E = n - 21; zero probabilities are zero lanes).
+   lanes (sign 0, M = P, E = n - 23; zero probabilities are zero lanes).
 6. Running sum. ``l = sum`` if the page is fresh, otherwise
    ``l = scale_add(l, shift, sum, 0)``.
 
@@ -198,7 +227,7 @@ tokens of these lanes:
 - a token that is not attended is a zero lane, whatever its value holds (NaN
   and infinity included);
 - an attended token with a non-zero probability gives the product of the
-  probability (sign 0, M = P, E = n - 21) and the decoded value element,
+  probability (sign 0, M = P, E = n - 23) and the decoded value element,
   with the product rule above;
 - an attended token whose probability underflowed to zero acts as a positive
   probability below every representable one. A NaN value gives a NaN lane,
@@ -245,7 +274,8 @@ For each head h below G, element j:
 - otherwise ``w = mul(V_SCALE, recip(l))`` and the output is the exact
   product ``acc[h][j] * w`` rounded once by RNE to BF16, with gradual
   underflow to the BF16 subnormals, overflow to infinity, and IEEE rules for
-  infinities and NaN (an exact zero gives +0).
+  infinities and NaN (an exact zero gives +0). An inexact result that rounds
+  to zero keeps the sign of the exact result.
 
 Merge
 -----
@@ -265,7 +295,8 @@ h below G, with m_i and l_i taken from record i:
    ``acc[j] = scale_add(acc[j], 0, body_i[j], k_i)``.
 5. The output follows the normalized output rule with ``w = recip(L)`` (no
    value scale): NaN if poisoned, +0 if no record contributes, otherwise
-   ``acc[j] * w`` rounded to BF16.
+   ``acc[j] * w`` rounded to BF16. L = +0 is not an empty head and gives
+   ``acc[j] * recip(+0)``.
 
 A record that does not contribute is ignored, body and all.
 

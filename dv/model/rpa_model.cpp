@@ -14,22 +14,25 @@ constexpr uint32_t kFp32Nan = 0x7fc00000u;
 constexpr uint32_t kFp32PosInf = 0x7f800000u;
 constexpr uint32_t kFp32NegInf = 0xff800000u;
 constexpr uint16_t kBf16Nan = 0x7fc0u;
-constexpr uint32_t kLog2eOverSqrt64 = 0x3e38aa3bu;
-constexpr uint32_t kLog2eOverSqrt128 = 0x3e0293eeu;
+constexpr uint64_t kScaleSig64 = 0xb8aa3b29u;   // log2(e) / 8 * 2^34
+constexpr uint64_t kScaleSig128 = 0x8293edecu;  // log2(e) / sqrt(128) * 2^34
+constexpr int32_t kScaleExp = -34;
 constexpr uint64_t kAddrMask = (uint64_t{1} << 40) - 1;
 constexpr uint32_t kPageTokens = 16;
 constexpr uint32_t kMaxHeads = 8;
 constexpr uint32_t kShiftMax = 511;
 constexpr int32_t kRunMaxMin = -32768;
 constexpr int32_t kRunMaxMax = 32767;
-constexpr uint32_t kScoreFrac = 8;
+constexpr uint32_t kScoreFrac = 15;
 constexpr uint32_t kPageFrac = 4;
-constexpr int kScaleBits = 22;  // fraction bits of X
-constexpr int kRemainderBits = 16;
-constexpr int kProbSigBits = 22;
+constexpr int64_t kScoreMax = (int64_t{1} << (kScoreWidth - 1)) - 1;
+constexpr int64_t kScoreMin = -(int64_t{1} << (kScoreWidth - 1));
+constexpr int kRemainderBits = 18;
+constexpr int kProbSigBits = 24;
+constexpr int kTableFracBits = 27;
 constexpr int32_t kProbExpOffset = kProbSigBits - 1;
 constexpr uint64_t kProbSigMax = (uint64_t{1} << kProbSigBits) - 1;
-constexpr int kExpMin = 255;
+constexpr int kExpMin = 254;
 constexpr uint32_t kBlockBytes = 256;
 constexpr uint32_t kBeatBytes = 32;
 constexpr uint32_t kHeaderReadBytes = 64;
@@ -150,12 +153,12 @@ int big_compare(const Big &a, const Big &b) {
   return 0;
 }
 
-// T[j] is the largest k with k - 1/2 <= 2^(23 + j/64), found by comparing (2k - 1)^64 with
-// 2^(1536 + j). An odd number is never a power of two, so no entry is a tie.
+// T[j] is the largest k with k - 1/2 <= 2^(27 + j/64), found by comparing (2k - 1)^64 with
+// 2^(64 * 28 + j). An odd number is never a power of two, so no entry is a tie.
 uint32_t exp2_search(uint32_t j) {
-  const Big limit = big_power_of_two(1536 + j);
-  uint32_t low = 1u << 23;
-  uint32_t high = 1u << 24;
+  const Big limit = big_power_of_two(64 * (kTableFracBits + 1) + j);
+  uint32_t low = 1u << kTableFracBits;
+  uint32_t high = 1u << (kTableFracBits + 1);
   while (high - low > 1) {
     const uint32_t middle = low + (high - low) / 2;
     Big power{2 * middle - 1};
@@ -179,24 +182,23 @@ const std::array<uint32_t, 64> &exp2_table() {
 }
 
 // EXACT CONVERSIONS
-// floor(bits * 2^22) of a finite value, saturated to 2^62 in magnitude
-int64_t floor_scaled(uint32_t bits) {
-  constexpr int64_t kLimit = int64_t{1} << 62;
-  const Fp32 value = unpack(bits);
-  if (value.sig == 0) return 0;
-  const int shift = value.exp + kScaleBits;
-  int64_t magnitude = 0;
+// floor((-1)^negative * magnitude * 2^shift), saturated to the score range
+int64_t floor_saturated(bool negative, u128 magnitude, int64_t shift) {
+  if (magnitude == 0) return 0;
+  const u128 limit = u128{1} << (kScoreWidth - 1);
   if (shift >= 0) {
-    if (shift > 38) return value.sign ? -kLimit : kLimit;
-    magnitude = static_cast<int64_t>(uint64_t{value.sig} << shift);
-    return value.sign ? -magnitude : magnitude;
+    if (shift >= kScoreWidth || (magnitude << shift) >= limit) return negative ? kScoreMin : kScoreMax;
+    const auto whole = static_cast<int64_t>(magnitude << shift);
+    return negative ? -whole : whole;
   }
-  const int drop = -shift;
-  if (drop >= 32) return value.sign ? -1 : 0;
-  const uint64_t mask = (uint64_t{1} << drop) - 1;
-  magnitude = static_cast<int64_t>(value.sig >> drop);
-  if (!value.sign) return magnitude;
-  return -magnitude - ((value.sig & mask) != 0 ? 1 : 0);
+
+  // Dropped bits round a negative value down
+  const int64_t drop = -shift;
+  const u128 whole = drop >= 128 ? 0 : magnitude >> drop;
+  const bool fraction = drop >= 128 || (magnitude & ((u128{1} << drop) - 1)) != 0;
+  if (!negative) return whole > static_cast<u128>(kScoreMax) ? kScoreMax : static_cast<int64_t>(whole);
+  const u128 down = whole + (fraction ? 1 : 0);
+  return down >= limit ? kScoreMin : -static_cast<int64_t>(down);
 }
 
 uint32_t fp32_from_int(int32_t value) {
@@ -204,24 +206,27 @@ uint32_t fp32_from_int(int32_t value) {
   return round_fp32(false, static_cast<u128>(value), 0);
 }
 
-// Orders non-NaN FP32 values, with both zeros equal.
-int64_t order_key(uint32_t bits) {
-  const int64_t magnitude = bits & 0x7fffffffu;
-  return (bits >> 31) != 0 ? -magnitude : magnitude;
-}
-
 // LANE ALIGNMENT
+// Aligned sum before its rounding: NaN, an infinity, or the finite part sum * 2^exp.
+struct ExactSum {
+  bool nan = false;
+  bool inf = false;
+  bool sign = false;  // sign of the infinity
+  i128 sum = 0;       // S
+  int32_t exp = 0;    // Emax - F
+};
+
 // A lane with a low part aligns sig - low and low apart, and each part drops its own
 // shifted-out bits. Without low parts every lane is aligned as one number.
-uint32_t align_parts(const Lane *lanes, const uint32_t *low_parts, size_t count, uint32_t frac) {
-  bool nan = false;
+ExactSum align_exact(const Lane *lanes, const uint32_t *low_parts, size_t count, uint32_t frac) {
+  ExactSum result;
   bool plus_inf = false;
   bool minus_inf = false;
   bool any_finite = false;
   int32_t exp_max = 0;
   for (size_t i = 0; i < count; ++i) {
     const Lane &lane = lanes[i];
-    nan |= lane.nan;
+    result.nan |= lane.nan;
     if (lane.nan) continue;
     if (lane.inf) {
       (lane.sign ? minus_inf : plus_inf) = true;
@@ -231,12 +236,11 @@ uint32_t align_parts(const Lane *lanes, const uint32_t *low_parts, size_t count,
     exp_max = any_finite ? std::max(exp_max, lane.exp) : lane.exp;
     any_finite = true;
   }
-  if (nan || (plus_inf && minus_inf)) return kFp32Nan;
-  if (plus_inf) return kFp32PosInf;
-  if (minus_inf) return kFp32NegInf;
-  if (!any_finite) return 0;
+  result.nan |= plus_inf && minus_inf;
+  result.inf = !result.nan && (plus_inf || minus_inf);
+  result.sign = minus_inf;
+  if (result.nan || result.inf || !any_finite) return result;
 
-  i128 sum = 0;
   for (size_t i = 0; i < count; ++i) {
     const Lane &lane = lanes[i];
     if (lane.nan || lane.inf || lane.sig == 0) continue;
@@ -244,9 +248,17 @@ uint32_t align_parts(const Lane *lanes, const uint32_t *low_parts, size_t count,
     const auto align = [&](uint32_t part) { return shift >= 96 ? u128{0} : (u128{part} << frac) >> shift; };
     const uint32_t low = low_parts == nullptr ? 0 : low_parts[i];
     const u128 aligned = align(lane.sig - low) + align(low);
-    sum += lane.sign ? -static_cast<i128>(aligned) : static_cast<i128>(aligned);
+    result.sum += lane.sign ? -static_cast<i128>(aligned) : static_cast<i128>(aligned);
   }
-  return round_signed_fp32(sum, exp_max - static_cast<int32_t>(frac));
+  result.exp = exp_max - static_cast<int32_t>(frac);
+  return result;
+}
+
+uint32_t align_parts(const Lane *lanes, const uint32_t *low_parts, size_t count, uint32_t frac) {
+  const ExactSum total = align_exact(lanes, low_parts, count, frac);
+  if (total.nan) return kFp32Nan;
+  if (total.inf) return infinity(total.sign);
+  return round_signed_fp32(total.sum, total.exp);
 }
 
 // MEMORY ACCESS
@@ -322,7 +334,7 @@ void run_attention(const Descriptor &desc, const MemRead &mem, JobResult &result
   for (size_t i = 0; i < query.size(); ++i) query[i] = load16(&query_bytes[2 * i]);
 
   // Head state
-  const uint32_t constant = score_constant(desc.k_scale, dim);
+  const ScoreConstant constant = score_constant(desc.k_scale, dim);
   std::vector<HeadState> state(heads);
   std::vector<uint32_t> acc(heads * dim, 0);
 
@@ -354,9 +366,9 @@ void run_attention(const Descriptor &desc, const MemRead &mem, JobResult &result
     const std::vector<uint8_t> values = fetch(mem, v_page + row_first * row_bytes, span);
 
     for (uint32_t head = 0; head < heads; ++head) {
-      uint32_t scores[kPageTokens];
+      Score scores[kPageTokens];
       for (uint32_t row = 0; row < kPageTokens; ++row) {
-        scores[row] = kFp32NegInf;
+        scores[row].neg_inf = true;
         if (row < row_first || row > row_last) continue;
         scores[row] = score(&query[head * dim], &keys[(row - row_first) * row_bytes], fmt, dim, constant);
       }
@@ -639,47 +651,86 @@ uint32_t align_sum(const Lane *lanes, size_t count, uint32_t frac) {
 }
 
 // SCORES
-uint32_t score_constant(uint32_t k_scale, uint32_t head_dim) {
-  return fp32_mul(k_scale, head_dim == 64 ? kLog2eOverSqrt64 : kLog2eOverSqrt128);
+ScoreConstant score_constant(uint32_t k_scale, uint32_t head_dim) {
+  const Fp32 scale = unpack(k_scale);
+  ScoreConstant constant;
+  constant.sign = scale.sign;
+  constant.nan = scale.nan;
+  constant.inf = scale.inf;
+  if (scale.nan || scale.inf) return constant;
+
+  // d = 16 and 32 serve the reduced score arrays. Their constants are c_64 and c_128 doubled.
+  const bool reduced = head_dim == 16 || head_dim == 32;
+  const uint64_t scale_sig = head_dim == 16 || head_dim == 64 ? kScaleSig64 : kScaleSig128;
+  const int32_t scale_exp = reduced ? kScaleExp + 1 : kScaleExp;
+  constant.sig = static_cast<uint32_t>((uint64_t{scale.sig} * scale_sig) >> 24);
+  constant.exp = scale.exp + scale_exp + 24;
+  return constant;
 }
 
-uint32_t score(const uint16_t *query, const uint8_t *key_row, Fmt fmt, uint32_t head_dim,
-               uint32_t constant) {
+Score score(const uint16_t *query, const uint8_t *key_row, Fmt fmt, uint32_t head_dim,
+            const ScoreConstant &constant) {
   std::vector<Lane> lanes(head_dim);
   for (uint32_t j = 0; j < head_dim; ++j) {
     const Decoded key = fmt == Fmt::Fp8 ? decode_fp8(key_row[j]) : decode_bf16(load16(&key_row[2 * j]));
     lanes[j] = lane_product(decode_bf16(query[j]), key);
   }
-  return fp32_mul(align_sum(lanes.data(), lanes.size(), kScoreFrac), constant);
+  const ExactSum raw = align_exact(lanes.data(), nullptr, lanes.size(), kScoreFrac);
+
+  // Special values
+  Score result;
+  const bool raw_zero = !raw.nan && !raw.inf && raw.sum == 0;
+  const bool constant_zero = !constant.nan && !constant.inf && constant.sig == 0;
+  if (raw.nan || constant.nan || (raw.inf && constant_zero) || (raw_zero && constant.inf)) {
+    result.poison = true;
+    return result;
+  }
+  if (raw.inf || constant.inf) {
+    const bool raw_sign = raw.inf ? raw.sign : raw.sum < 0;
+    (raw_sign != constant.sign ? result.neg_inf : result.poison) = true;
+    return result;
+  }
+
+  // Finite value in steps of 2^-24
+  const bool negative = (raw.sum < 0) != constant.sign;
+  const u128 magnitude = static_cast<u128>(raw.sum < 0 ? -raw.sum : raw.sum) * constant.sig;
+  const int64_t shift = int64_t{raw.exp} + constant.exp + kScoreFracBits;
+  result.value = floor_saturated(negative, magnitude, shift);
+  return result;
 }
 
 // SOFTMAX
 uint32_t exp2_entry(uint32_t j) { return exp2_table()[j & 63u]; }
 
-void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], uint32_t &shift,
+int32_t score_ceiling(int64_t value) {
+  const int64_t ceiling = -((-value) >> kScoreFracBits);
+  return static_cast<int32_t>(std::clamp<int64_t>(ceiling, kRunMaxMin, kRunMaxMax));
+}
+
+void softmax_page(HeadState &state, const Score scores[16], Prob probs[16], uint32_t &shift,
                   bool &fresh) {
   // Poison
-  uint32_t masked[kPageTokens];
+  bool live[kPageTokens];
   for (uint32_t t = 0; t < kPageTokens; ++t) {
-    masked[t] = scores[t];
-    if (is_nan(scores[t]) || scores[t] == kFp32PosInf) {
-      state.poison = true;
-      masked[t] = kFp32NegInf;
-    }
+    state.poison |= scores[t].poison;
+    live[t] = !scores[t].poison && !scores[t].neg_inf;
     probs[t] = Prob{};
   }
 
   // Page maximum
-  uint32_t page_max = kFp32NegInf;
+  bool any_live = false;
+  int64_t page_max = 0;
   for (uint32_t t = 0; t < kPageTokens; ++t) {
-    if (order_key(masked[t]) > order_key(page_max)) page_max = masked[t];
+    if (!live[t]) continue;
+    page_max = any_live ? std::max(page_max, scores[t].value) : scores[t].value;
+    any_live = true;
   }
   shift = 0;
   fresh = false;
-  if (page_max == kFp32NegInf) return;
+  if (!any_live) return;
 
   // Running maximum
-  const auto ceiling = static_cast<int32_t>(fp32_ceil_saturated(page_max));
+  const int32_t ceiling = score_ceiling(page_max);
   int32_t runmax = ceiling;
   if (state.empty) {
     fresh = true;
@@ -692,18 +743,21 @@ void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], u
 
   // Probabilities
   Lane lanes[kPageTokens];
+  const int64_t one = int64_t{1} << kScoreFracBits;
   for (uint32_t t = 0; t < kPageTokens; ++t) {
-    if (masked[t] == kFp32NegInf) continue;
+    if (!live[t]) continue;
     probs[t].attended = true;
-    const int64_t one = int64_t{1} << kScaleBits;
-    const int64_t x = std::min<int64_t>(floor_scaled(masked[t]) - int64_t{runmax} * one, 0);
+    const int64_t x = std::min<int64_t>(scores[t].value - int64_t{runmax} * one, 0);
     if (x < -kExpMin * one) continue;
-    const int64_t n = x >> kScaleBits;
+    const int64_t n = x >> kScoreFracBits;
     const auto f = static_cast<uint32_t>(x - n * one);
     const uint32_t j = f >> kRemainderBits;
     const uint64_t r = f & ((1u << kRemainderBits) - 1);
-    const uint64_t q = (uint64_t{1} << 24) + ((r * 45426) >> 14) + ((r * r * 15743) >> 36);
-    const uint64_t p = std::min<uint64_t>((uint64_t{exp2_entry(j)} * q) >> 26, kProbSigMax);
+    const uint64_t h = r >> 9;
+    const uint64_t q = (uint64_t{1} << 27) + ((r * 11629080) >> 21) + ((r * r * 15743) >> 37) +
+                       ((h * h * h * 227) >> 30);
+    const u128 product = u128{exp2_entry(j)} * q;
+    const uint64_t p = std::min<uint64_t>(static_cast<uint64_t>((product + (u128{1} << 30)) >> 31), kProbSigMax);
     probs[t].zero = false;
     probs[t].nexp = static_cast<uint32_t>(-n);
     probs[t].sig = static_cast<uint32_t>(p);

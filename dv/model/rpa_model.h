@@ -76,7 +76,7 @@ Decoded decode_fp8(uint8_t bits);
 struct Prob {
   bool zero = true;
   bool attended = false;  // score not minus infinity after the poison step
-  uint32_t nexp = 0;      // probability = sig * 2^(-nexp - 21)
+  uint32_t nexp = 0;      // probability = sig * 2^(-nexp - 23)
   uint32_t sig = 0;
 };
 
@@ -92,17 +92,42 @@ uint32_t fp32_scale_add(uint32_t a, uint32_t ka, uint32_t b, uint32_t kb);
 uint32_t fp32_recip(uint32_t a);
 uint16_t bf16_from_product(uint32_t acc, uint32_t w);
 
-// c_d times K_SCALE.
-uint32_t score_constant(uint32_t k_scale, uint32_t head_dim);
+// A score as the softmax takes it. A finite score is value * 2^-24 with value from -2^40 to
+// 2^40 - 1. Poison stands for NaN and plus infinity, neg_inf for minus infinity, and value is zero
+// with either flag.
+struct Score {
+  bool poison = false;
+  bool neg_inf = false;
+  int64_t value = 0;
+};
 
-// Raw dot product of one query row (BF16) and one key row (fmt) over d elements,
-// scaled by the job constant.
-uint32_t score(const uint16_t *query, const uint8_t *key_row, Fmt fmt, uint32_t head_dim,
-               uint32_t constant);
+constexpr int kScoreFracBits = 24;
+constexpr int kScoreWidth = 41;
+
+// Job constant C = (-1)^sign * sig * 2^exp, or NaN or an infinity of that sign when K_SCALE is.
+struct ScoreConstant {
+  bool sign = false;
+  bool nan = false;
+  bool inf = false;
+  uint32_t sig = 0;  // C_sig
+  int32_t exp = 0;
+};
+
+// c_d times K_SCALE for head_dim 64 or 128. A reduced score array also runs head_dim 16 and 32,
+// with twice the constant of 64 and 128.
+ScoreConstant score_constant(uint32_t k_scale, uint32_t head_dim);
+
+// Dot product of one query row (BF16) and one key row (fmt) over head_dim elements, kept exact
+// and scaled by the job constant.
+Score score(const uint16_t *query, const uint8_t *key_row, Fmt fmt, uint32_t head_dim,
+            const ScoreConstant &constant);
+
+// ceil(value * 2^-24) saturated to the running maximum range.
+int32_t score_ceiling(int64_t value);
 
 // One page of one head: updates the head state and returns the 16 probabilities with their
 // attended bits, the accumulator shift and the fresh bit. Masked tokens carry minus infinity.
-void softmax_page(HeadState &state, const uint32_t scores[16], Prob probs[16], uint32_t &shift,
+void softmax_page(HeadState &state, const Score scores[16], Prob probs[16], uint32_t &shift,
                   bool &fresh);
 
 // Value partial of one element: the aligned sum of 16 probability times value lanes. A token
@@ -129,6 +154,7 @@ uint32_t align_sum(const Lane *lanes, size_t count, uint32_t frac);
 // T[j] of the probability step, j = 0 to 63.
 uint32_t exp2_entry(uint32_t j);
 
+// ceil of an FP32 value saturated to the running maximum range (merge records)
 uint32_t fp32_ceil_saturated(uint32_t bits);
 
 }  // namespace rpa

@@ -7,11 +7,13 @@ namespace {
 
 constexpr uint32_t kPageTokens = 16;
 constexpr uint32_t kMaxDim = 128;
-constexpr uint32_t kProbSigBits = 22;
+constexpr uint32_t kProbSigBits = 24;
 constexpr uint32_t kProbExpBits = 8;
 constexpr uint32_t kProbBits = 1 + kProbExpBits + kProbSigBits;  // zero, nexp, sig
 constexpr uint32_t kLaneSigBits = 32;
 constexpr uint32_t kLaneExpBits = 12;
+constexpr uint32_t kScoreValueBits = rpa::kScoreWidth;
+constexpr uint32_t kScoreBits = kScoreValueBits + 2;  // poison, neg_inf, value
 
 // Reads width bits (at most 32) from lsb of a packed DPI vector.
 uint32_t field(const svBitVecVal *vec, uint32_t lsb, uint32_t width) {
@@ -22,7 +24,13 @@ uint32_t field(const svBitVecVal *vec, uint32_t lsb, uint32_t width) {
   return width == 32 ? static_cast<uint32_t>(bits) : static_cast<uint32_t>(bits & ((uint64_t{1} << width) - 1));
 }
 
-void set_field(svBitVecVal *vec, uint32_t lsb, uint32_t width, uint32_t value) {
+uint64_t field64(const svBitVecVal *vec, uint32_t lsb, uint32_t width) {
+  const uint64_t low = field(vec, lsb, width > 32 ? 32 : width);
+  if (width <= 32) return low;
+  return low | uint64_t{field(vec, lsb + 32, width - 32)} << 32;
+}
+
+void set_field(svBitVecVal *vec, uint32_t lsb, uint32_t width, uint64_t value) {
   for (uint32_t i = 0; i < width; ++i) {
     const uint32_t bit = lsb + i;
     const uint32_t mask = 1u << (bit % 32);
@@ -35,7 +43,7 @@ void set_field(svBitVecVal *vec, uint32_t lsb, uint32_t width, uint32_t value) {
 }
 
 rpa::Prob prob_field(const svBitVecVal *probs, uint32_t token) {
-  const uint32_t bits = field(probs, kProbBits * token, kProbBits);
+  const uint64_t bits = field64(probs, kProbBits * token, kProbBits);
   rpa::Prob prob;
   prob.zero = ((bits >> (kProbBits - 1)) & 1u) != 0;
   prob.nexp = (bits >> kProbSigBits) & ((1u << kProbExpBits) - 1);
@@ -43,13 +51,32 @@ rpa::Prob prob_field(const svBitVecVal *probs, uint32_t token) {
   return prob;
 }
 
-uint32_t prob_bits(const rpa::Prob &prob) {
-  const uint32_t zero = prob.zero ? 1u << (kProbBits - 1) : 0u;
-  const uint32_t nexp = (prob.nexp & ((1u << kProbExpBits) - 1)) << kProbSigBits;
+uint64_t prob_bits(const rpa::Prob &prob) {
+  const uint64_t zero = prob.zero ? uint64_t{1} << (kProbBits - 1) : 0u;
+  const uint64_t nexp = uint64_t{prob.nexp & ((1u << kProbExpBits) - 1)} << kProbSigBits;
   return zero | nexp | (prob.sig & ((1u << kProbSigBits) - 1));
 }
 
 rpa::Fmt format(uint32_t fmt) { return fmt == 0 ? rpa::Fmt::Fp8 : rpa::Fmt::Bf16; }
+
+// A score travels as {poison, neg_inf, value} with value in two's complement.
+rpa::Score score_field(const svBitVecVal *scores, uint32_t token) {
+  const uint64_t bits = field64(scores, kScoreBits * token, kScoreBits);
+  const uint64_t sign_bit = uint64_t{1} << (kScoreValueBits - 1);
+  const uint64_t value = bits & ((uint64_t{1} << kScoreValueBits) - 1);
+  rpa::Score score;
+  score.poison = ((bits >> (kScoreBits - 1)) & 1u) != 0;
+  score.neg_inf = ((bits >> (kScoreBits - 2)) & 1u) != 0;
+  score.value = static_cast<int64_t>(value ^ sign_bit) - static_cast<int64_t>(sign_bit);
+  return score;
+}
+
+uint64_t score_bits(const rpa::Score &score) {
+  const uint64_t value = static_cast<uint64_t>(score.value) & ((uint64_t{1} << kScoreValueBits) - 1);
+  const uint64_t poison = score.poison ? uint64_t{1} << (kScoreBits - 1) : 0;
+  const uint64_t neg_inf = score.neg_inf ? uint64_t{1} << (kScoreBits - 2) : 0;
+  return poison | neg_inf | value;
+}
 
 }  // namespace
 
@@ -69,22 +96,23 @@ unsigned short rpa_dpi_bf16_product(unsigned int acc, unsigned int w) {
 }
 
 // SCORES
-unsigned int rpa_dpi_score_constant(unsigned int k_scale, unsigned int head_dim) {
-  return rpa::score_constant(k_scale, head_dim);
-}
-
-unsigned int rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, unsigned int fmt,
-                           unsigned int head_dim, unsigned int constant) {
+// Only the first head_dim elements of the query and key vectors are read.
+void rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, unsigned int fmt, unsigned int head_dim,
+                   unsigned int k_scale, svBitVecVal *score) {
   const uint32_t dim = head_dim > kMaxDim ? kMaxDim : head_dim;
-  uint16_t query_elems[kMaxDim];
-  uint8_t key_bytes[2 * kMaxDim];
-  for (uint32_t j = 0; j < kMaxDim; ++j) query_elems[j] = static_cast<uint16_t>(field(query, 16 * j, 16));
-  for (uint32_t j = 0; j < 2 * kMaxDim; ++j) key_bytes[j] = static_cast<uint8_t>(field(key, 8 * j, 8));
-  return rpa::score(query_elems, key_bytes, format(fmt), dim, constant);
+  const uint32_t key_bytes_used = format(fmt) == rpa::Fmt::Fp8 ? dim : 2 * dim;
+  uint16_t query_elems[kMaxDim] = {};
+  uint8_t key_bytes[2 * kMaxDim] = {};
+  for (uint32_t j = 0; j < dim; ++j) query_elems[j] = static_cast<uint16_t>(field(query, 16 * j, 16));
+  for (uint32_t j = 0; j < key_bytes_used; ++j) key_bytes[j] = static_cast<uint8_t>(field(key, 8 * j, 8));
+  const rpa::Score result =
+      rpa::score(query_elems, key_bytes, format(fmt), dim, rpa::score_constant(k_scale, head_dim));
+  set_field(score, 0, kScoreBits, score_bits(result));
 }
 
 // SOFTMAX
-// Probabilities are packed 31 bits a token (zero, nexp, sig) and attended bits one a token.
+// Scores are packed 43 bits a token, probabilities 33 bits a token (zero, nexp, sig) and attended
+// bits one a token.
 void rpa_dpi_softmax_page_attended(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
                                    const svBitVecVal *scores, svBitVecVal *probs, svBitVecVal *attended,
                                    unsigned int *shift, svBit *fresh) {
@@ -94,8 +122,8 @@ void rpa_dpi_softmax_page_attended(svBit *empty, svBit *poison, int *runmax, uns
   state.runmax = *runmax;
   state.sum = *sum;
 
-  uint32_t page_scores[kPageTokens];
-  for (uint32_t t = 0; t < kPageTokens; ++t) page_scores[t] = field(scores, 32 * t, 32);
+  rpa::Score page_scores[kPageTokens];
+  for (uint32_t t = 0; t < kPageTokens; ++t) page_scores[t] = score_field(scores, t);
 
   rpa::Prob page_probs[kPageTokens];
   uint32_t page_shift = 0;

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstring>
 #include <fstream>
+#include <limits>
 #include <map>
 #include <random>
 #include <string>
@@ -20,9 +21,8 @@ unsigned int rpa_dpi_fp32_mul(unsigned int a, unsigned int b);
 unsigned int rpa_dpi_scale_add(unsigned int a, unsigned int ka, unsigned int b, unsigned int kb);
 unsigned int rpa_dpi_recip(unsigned int a);
 unsigned short rpa_dpi_bf16_product(unsigned int acc, unsigned int w);
-unsigned int rpa_dpi_score_constant(unsigned int k_scale, unsigned int head_dim);
-unsigned int rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, unsigned int fmt,
-                           unsigned int head_dim, unsigned int constant);
+void rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, unsigned int fmt, unsigned int head_dim,
+                   unsigned int k_scale, svBitVecVal *score);
 void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
                           const svBitVecVal *scores, svBitVecVal *probs, unsigned int *shift, svBit *fresh);
 void rpa_dpi_softmax_page_attended(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
@@ -298,6 +298,11 @@ uint32_t random_fp32() {
   }
 }
 
+uint32_t random_scale(int low, int high) {
+  const double mantissa = 1.0 + random_below(1 << 20) / double(1 << 20);
+  return as_bits(static_cast<float>(std::ldexp(mantissa, low + static_cast<int>(random_below(high - low + 1)))));
+}
+
 uint32_t random_finite_fp32() {
   uint32_t bits = random_fp32();
   while ((bits & 0x7f800000u) == 0x7f800000u) bits = random_fp32();
@@ -410,7 +415,7 @@ void check_bf16_product() {
 
 void check_exp2_table() {
   for (uint32_t j = 0; j < 64; ++j) {
-    const double exact = std::ldexp(std::exp2(j / 64.0), 23);
+    const double exact = std::ldexp(std::exp2(j / 64.0), 27);
     const auto expected = static_cast<uint32_t>(std::floor(exact + 0.5));
     check(rpa::exp2_entry(j) == expected, "exp2 table", "T[%u] = %u, expected %u", j, rpa::exp2_entry(j), expected);
     check(std::fabs(exact - std::floor(exact) - 0.5) > 1e-6, "exp2 table", "T[%u] too close to a tie", j);
@@ -450,7 +455,7 @@ uint32_t random_lane_width() {
 void check_align_sum() {
   // Lanes within F of the top exponent lose nothing, so the sum is the exactly rounded value
   for (int i = 0; i < 200000; ++i) {
-    const uint32_t frac = random_below(2) != 0 ? 4 : 8;
+    const uint32_t frac = random_below(2) != 0 ? 4 : 15;
     const std::vector<rpa::Lane> lanes = random_lanes(16, random_lane_width(), static_cast<int>(frac));
     double exact = 0.0;
     for (const auto &lane : lanes) exact += (lane.sign ? -1.0 : 1.0) * std::ldexp(lane.sig, lane.exp);
@@ -462,7 +467,7 @@ void check_align_sum() {
 
   // Wider spreads stay within the truncation bound of one unit per lane
   for (int i = 0; i < 100000; ++i) {
-    const uint32_t frac = random_below(2) != 0 ? 4 : 8;
+    const uint32_t frac = random_below(2) != 0 ? 4 : 15;
     const std::vector<rpa::Lane> lanes = random_lanes(16, random_lane_width(), 40);
     double exact = 0.0;
     int exp_max = -100000;
@@ -510,160 +515,655 @@ void check_align_sum() {
   check(rpa::lane_product(inf, one).inf && rpa::lane_product(inf, one).sign, "product rule", "-inf * 1");
 }
 
-void check_score() {
-  for (int i = 0; i < 20000; ++i) {
-    const uint32_t dim = random_below(2) != 0 ? 64 : 128;
-    const Fmt fmt = random_below(2) != 0 ? Fmt::Fp8 : Fmt::Bf16;
-    std::normal_distribution<double> normal(0.0, std::ldexp(1.0, static_cast<int>(random_below(12)) - 6));
-    std::vector<uint16_t> query(dim);
-    std::vector<uint8_t> key(2 * dim);
-    double exact = 0.0;
-    double magnitude = 0.0;
-    for (uint32_t j = 0; j < dim; ++j) {
-      query[j] = bf16_encode(normal(rng));
-      const double q = as_float(uint32_t{query[j]} << 16);
-      double k = 0.0;
-      if (fmt == Fmt::Fp8) {
-        key[j] = fp8_encode(normal(rng) * 16);
-        k = fp8_value(key[j]);
-      } else {
-        const uint16_t bits = bf16_encode(normal(rng));
-        key[2 * j] = static_cast<uint8_t>(bits);
-        key[2 * j + 1] = static_cast<uint8_t>(bits >> 8);
-        k = as_float(uint32_t{bits} << 16);
-      }
-      exact += q * k;
-      magnitude = std::max(magnitude, std::fabs(q * k));
+// SCORE REFERENCE
+// The reference takes S through doubles, C_sig through long double and the final floor through
+// BigInt bits, where the model works in 128-bit integers.
+constexpr int64_t kScoreUnit = int64_t{1} << 24;
+constexpr int64_t kScoreTop = (int64_t{1} << 40) - 1;
+constexpr int64_t kScoreBottom = -(int64_t{1} << 40);
+constexpr long double kLog2e = 1.442695040888963407359924681001892137L;
+
+struct Element {
+  bool negative = false;
+  bool nan = false;
+  bool inf = false;
+  uint32_t sig = 0;
+  int exp = 0;
+};
+
+Element element_bf16(uint16_t bits) {
+  Element element;
+  element.negative = (bits >> 15) != 0;
+  const int field = (bits >> 7) & 0xff;
+  const uint32_t fraction = bits & 0x7fu;
+  if (field == 0xff) {
+    element.nan = fraction != 0;
+    element.inf = fraction == 0;
+  } else if (field == 0) {
+    element.sig = fraction;
+    element.exp = -133;
+  } else {
+    element.sig = 128 + fraction;
+    element.exp = field - 134;
+  }
+  return element;
+}
+
+Element element_fp8(uint8_t bits) {
+  Element element;
+  element.negative = (bits >> 7) != 0;
+  const int field = (bits >> 3) & 0xf;
+  const uint32_t fraction = bits & 7u;
+  if (field == 15 && fraction == 7) {
+    element.nan = true;
+  } else if (field == 0) {
+    element.sig = 16 * fraction;
+    element.exp = -13;
+  } else {
+    element.sig = 16 * (8 + fraction);
+    element.exp = field - 14;
+  }
+  return element;
+}
+
+Element element_fp32(uint32_t bits) {
+  Element element;
+  element.negative = (bits >> 31) != 0;
+  if ((bits & 0x7f800000u) == 0x7f800000u) {
+    element.nan = (bits & 0x7fffffu) != 0;
+    element.inf = !element.nan;
+    return element;
+  }
+  const Parts parts = fp32_parts(bits);
+  element.sig = parts.sig;
+  element.exp = parts.exp;
+  return element;
+}
+
+Element key_element(const uint8_t *key, Fmt fmt, uint32_t j) {
+  if (fmt == Fmt::Fp8) return element_fp8(key[j]);
+  return element_bf16(static_cast<uint16_t>(key[2 * j] | key[2 * j + 1] << 8));
+}
+
+// c_d significand and exponent. d = 16 and 32 serve reduced score arrays, at twice c_64 and c_128.
+void scale_of(uint32_t dim, uint64_t &sig, int &exp) {
+  sig = dim == 16 || dim == 64 ? 0xb8aa3b29u : 0x8293edecu;
+  exp = dim <= 32 ? -33 : -34;
+}
+
+uint64_t constant_sig(uint32_t scale_sig, uint64_t c_sig) {
+  return static_cast<uint64_t>(std::floor(std::ldexp(static_cast<long double>(scale_sig) * c_sig, -24)));
+}
+
+// floor(value * 2^shift) saturated to the score range
+int64_t big_floor_score(const BigInt &value, int shift) {
+  if (value.zero()) return 0;
+  const int msb = value.msb();
+  if (msb + shift >= 40) return value.negative ? kScoreBottom : kScoreTop;
+  int64_t whole = 0;
+  for (int i = msb; i >= std::max(0, -shift); --i) whole = 2 * whole + (value.bit(i) ? 1 : 0);
+  if (shift > 0) whole *= int64_t{1} << shift;
+  if (!value.negative) return whole;
+  const bool fraction = shift < 0 && value.any_below(-shift);
+  return -whole - (fraction ? 1 : 0);
+}
+
+struct RawScore {
+  bool nan = false;
+  bool plus_inf = false;
+  bool minus_inf = false;
+  int64_t sum = 0;      // S
+  int emax = 0;
+  double largest = 0;   // largest finite lane magnitude
+  long double exact = 0;
+};
+
+RawScore raw_score(const uint16_t *query, const uint8_t *key, Fmt fmt, uint32_t dim) {
+  RawScore raw;
+  std::vector<Element> products;
+  for (uint32_t j = 0; j < dim; ++j) {
+    const Element q = element_bf16(query[j]);
+    const Element k = key_element(key, fmt, j);
+    const bool negative = q.negative != k.negative;
+    if (q.nan || k.nan || (q.inf && !k.inf && k.sig == 0) || (k.inf && !q.inf && q.sig == 0)) {
+      raw.nan = true;
+    } else if (q.inf || k.inf) {
+      (negative ? raw.minus_inf : raw.plus_inf) = true;
+    } else if (q.sig * k.sig != 0) {
+      Element product;
+      product.negative = negative;
+      product.sig = q.sig * k.sig;
+      product.exp = q.exp + k.exp;
+      products.push_back(product);
     }
-    const double raw = as_float(rpa::score(query.data(), key.data(), fmt, dim, 0x3f800000u));
-    const double bound = dim * magnitude * std::ldexp(1.0, -20) + std::ldexp(std::fabs(exact), -23) + 1e-37;
-    check(std::fabs(raw - exact) <= bound, "score raw", "raw %a, exact %a", raw, exact);
+  }
+  raw.nan |= raw.plus_inf && raw.minus_inf;
+  if (products.empty()) return raw;
+
+  // Each aligned lane is below 2^31 and the sum below 2^38, so every double step is exact
+  raw.emax = products.front().exp;
+  for (const Element &product : products) raw.emax = std::max(raw.emax, product.exp);
+  for (const Element &product : products) {
+    const auto aligned = static_cast<int64_t>(std::floor(std::ldexp(double(product.sig), 15 - (raw.emax - product.exp))));
+    raw.sum += product.negative ? -aligned : aligned;
+    const long double value = std::ldexp(static_cast<long double>(product.sig), product.exp);
+    raw.exact += product.negative ? -value : value;
+    raw.largest = std::max(raw.largest, static_cast<double>(value));
+  }
+  return raw;
+}
+
+rpa::Score spec_score(const uint16_t *query, const uint8_t *key, Fmt fmt, uint32_t dim, uint32_t k_scale) {
+  const RawScore raw = raw_score(query, key, fmt, dim);
+  const Element scale = element_fp32(k_scale);
+  rpa::Score result;
+
+  // Special rules
+  const bool raw_inf = !raw.nan && (raw.plus_inf || raw.minus_inf);
+  const bool raw_zero = !raw.nan && !raw_inf && raw.sum == 0;
+  const bool scale_zero = !scale.nan && !scale.inf && scale.sig == 0;
+  if (raw.nan || scale.nan || (raw_inf && scale_zero) || (raw_zero && scale.inf)) {
+    result.poison = true;
+    return result;
+  }
+  if (raw_inf || scale.inf) {
+    const bool negative = (raw_inf ? raw.minus_inf : raw.sum < 0) != scale.negative;
+    (negative ? result.neg_inf : result.poison) = true;
+    return result;
+  }
+  if (raw_zero) return result;
+
+  // V with C_sig split in halves, so that each partial product fits 64 bits
+  uint64_t c_sig = 0;
+  int c_exp = 0;
+  scale_of(dim, c_sig, c_exp);
+  const uint64_t job_sig = constant_sig(scale.sig, c_sig);
+  const bool negative = (raw.sum < 0) != scale.negative;
+  const auto magnitude = static_cast<uint64_t>(raw.sum < 0 ? -raw.sum : raw.sum);
+  const BigInt product =
+      big_add(big_from(magnitude * (job_sig >> 16), 16, negative), big_from(magnitude * (job_sig & 0xffffu), 0, negative));
+  const int shift = dim <= 32 ? raw.emax + scale.exp : raw.emax + scale.exp - 1;
+  result.value = big_floor_score(product, shift);
+  return result;
+}
+
+bool same_score(const rpa::Score &a, const rpa::Score &b) {
+  return a.poison == b.poison && a.neg_inf == b.neg_inf && a.value == b.value;
+}
+
+// Query and key rows with the given leading elements and zeros after them
+struct ScoreRows {
+  std::vector<uint16_t> query;
+  std::vector<uint8_t> key;
+};
+
+ScoreRows score_rows(Fmt fmt, uint32_t dim, const std::vector<std::pair<uint16_t, uint16_t>> &elements) {
+  ScoreRows rows;
+  rows.query.assign(dim, 0);
+  rows.key.assign(2 * dim, 0);
+  for (size_t j = 0; j < elements.size(); ++j) {
+    rows.query[j] = elements[j].first;
+    if (fmt == Fmt::Fp8) {
+      rows.key[j] = static_cast<uint8_t>(elements[j].second);
+    } else {
+      rows.key[2 * j] = static_cast<uint8_t>(elements[j].second);
+      rows.key[2 * j + 1] = static_cast<uint8_t>(elements[j].second >> 8);
+    }
+  }
+  return rows;
+}
+
+uint16_t random_score_element(std::normal_distribution<double> &normal, bool specials) {
+  if (specials) {
+    switch (random_below(40)) {
+      case 0:
+        return 0x7fc1;
+      case 1:
+        return static_cast<uint16_t>(0x7f80 | random_below(2) << 15);
+      case 2:
+        return static_cast<uint16_t>(random_below(2) << 15);
+      case 3:
+        return static_cast<uint16_t>(random_below(0x80) | random_below(2) << 15);
+      case 4:
+        return static_cast<uint16_t>(random_below(0x7f80));
+      default:
+        break;
+    }
+  }
+  return bf16_encode(normal(rng));
+}
+
+void check_score() {
+  static_assert(std::numeric_limits<long double>::digits >= 64, "long double must hold M_K * c_sig exactly");
+
+  // c_d is log2(e) / sqrt(d) rounded to 32 significant bits
+  for (const uint32_t dim : {16u, 32u, 64u, 128u}) {
+    uint64_t sig = 0;
+    int exp = 0;
+    scale_of(dim, sig, exp);
+    const long double exact = kLog2e / std::sqrt(static_cast<long double>(dim));
+    check((sig >> 31) == 1 && std::fabs(std::ldexp(static_cast<long double>(sig), exp) - exact) <= std::ldexp(1.0L, exp - 1),
+          "score constant", "c_%u", dim);
   }
 
-  const uint32_t c64 = rpa::score_constant(0x3f800000u, 64);
-  const uint32_t c128 = rpa::score_constant(0x40000000u, 128);
-  check(c64 == 0x3e38aa3bu, "score constant", "c_64 = 0x%08x", c64);
-  check(c128 == 0x3e8293eeu, "score constant", "2 c_128 = 0x%08x", c128);
-  check(std::fabs(as_float(0x3e38aa3bu) - 1.4426950408889634 / 8) < 1e-8, "score constant", "c_64 value");
-  check(std::fabs(as_float(0x3e0293eeu) - 1.4426950408889634 / std::sqrt(128.0)) < 1e-8, "score constant",
-        "c_128 value");
+  // Job constant
+  const rpa::ScoreConstant one64 = rpa::score_constant(0x3f800000u, 64);
+  const rpa::ScoreConstant least64 = rpa::score_constant(0x00000001u, 64);
+  const rpa::ScoreConstant least128 = rpa::score_constant(0x80000001u, 128);
+  check(!one64.sign && one64.sig == 0x5c551d94u && one64.exp == -33, "score constant", "K_SCALE 1, d 64");
+  check(least64.sig == 184 && least64.exp == -159 && !least64.sign, "score constant", "K_SCALE 2^-149, d 64");
+  check(least128.sig == 130 && least128.exp == -159 && least128.sign, "score constant", "K_SCALE -2^-149, d 128");
+  const std::vector<uint32_t> directed_scales = {0x3f800000u, 0xbf800000u, 0, 0x80000000u, 1, 0x80000001u,
+                                                 0x007fffffu, 0x00800000u, 0x7f7fffffu, kPosInf, kNegInf,
+                                                 kFp32Nan, 0xffc00001u};
+  for (int i = 0; i < 200000; ++i) {
+    const uint32_t k_scale = i < static_cast<int>(directed_scales.size()) ? directed_scales[i] : random_fp32();
+    for (const uint32_t dim : {16u, 32u, 64u, 128u}) {
+      const rpa::ScoreConstant got = rpa::score_constant(k_scale, dim);
+      const Element scale = element_fp32(k_scale);
+      bool ok = got.nan == scale.nan && got.inf == scale.inf && got.sign == scale.negative;
+      if (!scale.nan && !scale.inf) {
+        uint64_t c_sig = 0;
+        int c_exp = 0;
+        scale_of(dim, c_sig, c_exp);
+        ok &= got.sig == constant_sig(scale.sig, c_sig) && got.exp == scale.exp - (dim <= 32 ? 9 : 10) &&
+              (got.sig == 0) == (scale.sig == 0);
+      }
+      check(ok, "score constant", "K_SCALE 0x%08x, d %u", k_scale, dim);
+    }
+  }
+
+  // Worked scores
+  struct Worked {
+    const char *name;
+    Fmt fmt;
+    uint32_t dim;
+    std::vector<std::pair<uint16_t, uint16_t>> elements;
+    uint32_t k_scale;
+    bool poison;
+    bool neg_inf;
+    int64_t value;
+  };
+  const std::vector<Worked> worked = {
+      {"1 * 1, d 64", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 3025550},
+      {"1 * 1, d 64, K_SCALE -1", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, 0xbf800000u, false, false, -3025551},
+      {"1 * 1, d 128", Fmt::Bf16, 128, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 2139387},
+      {"1 * 1, d 128, K_SCALE -1", Fmt::Bf16, 128, {{0x3f80, 0x3f80}}, 0xbf800000u, false, false, -2139388},
+      {"1 * 1, d 16", Fmt::Bf16, 16, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 6051101},
+      {"1 * 1, d 32", Fmt::Bf16, 32, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 4278774},
+      {"1 * 1, FP8 key", Fmt::Fp8, 64, {{0x3f80, 0x38}}, 0x3f800000u, false, false, 3025550},
+      {"lane 29 below kept", Fmt::Bf16, 64, {{0x3f80, 0x3f80}, {0x3100, 0x3f80}}, 0x48800000u, false, false,
+       793129987525},
+      {"lane 30 below dropped", Fmt::Bf16, 64, {{0x3f80, 0x3f80}, {0x3080, 0x3f80}}, 0x48800000u, false, false,
+       793129986048},
+      {"K_SCALE 2^-149", Fmt::Bf16, 64, {{0x7180, 0x5d80}}, 0x00000001u, false, false, int64_t{368} << 24},
+      {"saturated top", Fmt::Bf16, 64, {{0x7180, 0x7180}}, 0x3f800000u, false, false, kScoreTop},
+      {"saturated bottom", Fmt::Bf16, 128, {{0x7180, 0xf180}}, 0x3f800000u, false, false, kScoreBottom},
+      {"tiny positive", Fmt::Bf16, 64, {{0x0001, 0x0001}}, 0x00000001u, false, false, 0},
+      {"tiny negative", Fmt::Bf16, 64, {{0x0001, 0x8001}}, 0x00000001u, false, false, -1},
+      {"zero raw", Fmt::Bf16, 64, {}, 0x3f800000u, false, false, 0},
+      {"zero raw, K_SCALE -1", Fmt::Bf16, 64, {}, 0xbf800000u, false, false, 0},
+      {"finite raw, K_SCALE -0", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, 0x80000000u, false, false, 0},
+      {"zero raw, K_SCALE +inf", Fmt::Bf16, 64, {}, kPosInf, true, false, 0},
+      {"cancelled raw, K_SCALE -inf", Fmt::Bf16, 64, {{0x3f80, 0x3f80}, {0x3f80, 0xbf80}}, kNegInf, true, false, 0},
+      {"NaN query, K_SCALE 0", Fmt::Bf16, 64, {{0x7fc1, 0x3f80}}, 0, true, false, 0},
+      {"K_SCALE NaN", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, kFp32Nan, true, false, 0},
+      {"-inf raw, K_SCALE NaN", Fmt::Bf16, 64, {{0xff80, 0x3f80}}, 0xffc00001u, true, false, 0},
+      {"+inf raw", Fmt::Bf16, 64, {{0x7f80, 0x3f80}}, 0x3f800000u, true, false, 0},
+      {"+inf raw, K_SCALE -1", Fmt::Bf16, 64, {{0x7f80, 0x3f80}}, 0xbf800000u, false, true, 0},
+      {"+inf raw, K_SCALE +0", Fmt::Bf16, 64, {{0x7f80, 0x3f80}}, 0, true, false, 0},
+      {"+inf raw, K_SCALE -0", Fmt::Bf16, 64, {{0x7f80, 0x3f80}}, 0x80000000u, true, false, 0},
+      {"+inf raw, K_SCALE 2^-149", Fmt::Bf16, 64, {{0x7f80, 0x3f80}}, 0x00000001u, true, false, 0},
+      {"-inf raw", Fmt::Bf16, 64, {{0xff80, 0x3f80}}, 0x3f800000u, false, true, 0},
+      {"-inf raw, K_SCALE +inf", Fmt::Bf16, 64, {{0x3f80, 0xff80}}, kPosInf, false, true, 0},
+      {"-inf raw, K_SCALE -inf", Fmt::Bf16, 64, {{0xff80, 0x3f80}}, kNegInf, true, false, 0},
+      {"inf times zero", Fmt::Bf16, 64, {{0x7f80, 0x0000}}, 0x3f800000u, true, false, 0},
+      {"+inf and -inf lanes", Fmt::Bf16, 64, {{0x7f80, 0x3f80}, {0x7f80, 0xbf80}}, 0x3f800000u, true, false, 0},
+      {"finite raw, K_SCALE +inf", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, kPosInf, true, false, 0},
+      {"finite raw, K_SCALE -inf", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, kNegInf, false, true, 0},
+      {"negative raw, K_SCALE -inf", Fmt::Bf16, 64, {{0x3f80, 0xbf80}}, kNegInf, true, false, 0},
+      {"FP8 NaN key", Fmt::Fp8, 64, {{0x3f80, 0x7f}}, 0x3f800000u, true, false, 0},
+      {"FP8 negative NaN key", Fmt::Fp8, 128, {{0x3f80, 0xff}}, 0x3f800000u, true, false, 0},
+  };
+  for (const Worked &test : worked) {
+    const ScoreRows rows = score_rows(test.fmt, test.dim, test.elements);
+    rpa::Score expected;
+    expected.poison = test.poison;
+    expected.neg_inf = test.neg_inf;
+    expected.value = test.value;
+    const rpa::Score got = rpa::score(rows.query.data(), rows.key.data(), test.fmt, test.dim,
+                                      rpa::score_constant(test.k_scale, test.dim));
+    check(same_score(got, expected), "score worked", "%s: got %d %d %lld", test.name, got.poison, got.neg_inf,
+          static_cast<long long>(got.value));
+    check(same_score(spec_score(rows.query.data(), rows.key.data(), test.fmt, test.dim, test.k_scale), expected),
+          "score reference", "%s", test.name);
+  }
+
+  // Random rows against the reference, and finite scores against the real product
+  int saturated = 0;
+  int specials = 0;
+  for (int i = 0; i < 30000; ++i) {
+    const uint32_t dims[4] = {16, 32, 64, 128};
+    const uint32_t dim = dims[random_below(4)];
+    const Fmt fmt = random_below(2) != 0 ? Fmt::Fp8 : Fmt::Bf16;
+    const bool with_specials = random_below(8) == 0;
+    std::normal_distribution<double> normal(0.0, std::ldexp(1.0, static_cast<int>(random_below(40)) - 20));
+    std::vector<uint16_t> query(dim);
+    std::vector<uint8_t> key(2 * dim);
+    for (uint32_t j = 0; j < dim; ++j) {
+      query[j] = random_score_element(normal, with_specials);
+      if (fmt == Fmt::Fp8) {
+        key[j] = random_below(4) == 0 ? static_cast<uint8_t>(random_u32()) : fp8_encode(normal(rng));
+        if (!with_specials && (key[j] & 0x7f) == 0x7f) key[j] = 0;
+      } else {
+        const uint16_t bits = random_score_element(normal, with_specials);
+        key[2 * j] = static_cast<uint8_t>(bits);
+        key[2 * j + 1] = static_cast<uint8_t>(bits >> 8);
+      }
+    }
+    uint32_t k_scale = random_scale(-40, 40) | (random_below(2) << 31);
+    if (random_below(3) == 0) k_scale = random_fp32();
+
+    const rpa::Score got = rpa::score(query.data(), key.data(), fmt, dim, rpa::score_constant(k_scale, dim));
+    const rpa::Score expected = spec_score(query.data(), key.data(), fmt, dim, k_scale);
+    check(same_score(got, expected), "score random", "d %u K_SCALE 0x%08x: got %d %d %lld, expected %d %d %lld", dim,
+          k_scale, got.poison, got.neg_inf, static_cast<long long>(got.value), expected.poison, expected.neg_inf,
+          static_cast<long long>(expected.value));
+    if (got.poison || got.neg_inf) {
+      ++specials;
+      continue;
+    }
+
+    // Alignment, constant and floor errors
+    const RawScore raw = raw_score(query.data(), key.data(), fmt, dim);
+    const Element scale = element_fp32(k_scale);
+    uint64_t c_sig = 0;
+    int c_exp = 0;
+    scale_of(dim, c_sig, c_exp);
+    const long double k_value = std::ldexp(static_cast<long double>(scale.sig), scale.exp) * (scale.negative ? -1 : 1);
+    const long double c_true = kLog2e / std::sqrt(static_cast<long double>(dim));
+    const long double real = raw.exact * k_value * c_true;
+    const uint64_t job_sig = constant_sig(scale.sig, c_sig);
+    const long double constant_error = job_sig == 0 ? 0.0L : std::ldexp(1.0L, -31) + 1.0L / job_sig;
+    const long double bound = dim * static_cast<long double>(raw.largest) * std::ldexp(1.0L, -15) * std::fabs(k_value) * c_true * 1.01L +
+                              std::fabs(real) * (constant_error + std::ldexp(1.0L, -50)) + std::ldexp(1.0L, -24);
+    const long double value = std::ldexp(static_cast<long double>(got.value), -24);
+    if (got.value == kScoreTop || got.value == kScoreBottom) {
+      ++saturated;
+      check(got.value == kScoreTop ? real >= 65536 - bound : real <= -65536 + bound, "score real", "saturated %La", real);
+    } else {
+      check(std::fabs(value - real) <= bound, "score real", "score %La, real %La, bound %La", value, real, bound);
+    }
+  }
+  check(saturated > 100 && specials > 100, "score random", "%d saturated, %d special", saturated, specials);
+}
+
+// PROBABILITY REFERENCE
+uint32_t table_entry(uint32_t j) { return static_cast<uint32_t>(std::floor(std::ldexp(std::exp2(j / 64.0), 27) + 0.5)); }
+
+rpa::Prob spec_probability(int64_t value, int32_t runmax) {
+  rpa::Prob prob;
+  prob.attended = true;
+  const int64_t x = std::min<int64_t>(value - int64_t{runmax} * kScoreUnit, 0);
+  if (x < -254 * kScoreUnit) return prob;
+  const auto n = static_cast<int64_t>(std::floor(static_cast<long double>(x) / kScoreUnit));
+  const auto f = static_cast<uint64_t>(x - n * kScoreUnit);
+  const uint64_t j = f / 262144;
+  const uint64_t r = f % 262144;
+  const uint64_t h = r / 512;
+  const uint64_t q = 134217728 + r * 11629080 / 2097152 + r * r * 15743 / (uint64_t{1} << 37) +
+                     h * h * h * 227 / (uint64_t{1} << 30);
+  prob.zero = false;
+  prob.nexp = static_cast<uint32_t>(-n);
+  prob.sig = static_cast<uint32_t>(std::min<uint64_t>(
+      (table_entry(static_cast<uint32_t>(j)) * q + (uint64_t{1} << 30)) / (uint64_t{1} << 31), (1u << 24) - 1));
+  return prob;
+}
+
+int32_t spec_ceiling(int64_t value) {
+  const long double ceiling = std::ceil(static_cast<long double>(value) / kScoreUnit);
+  return static_cast<int32_t>(std::clamp(ceiling, -32768.0L, 32767.0L));
 }
 
 double prob_value(const rpa::Prob &prob) {
-  return prob.zero ? 0.0 : std::ldexp(prob.sig, -static_cast<int>(prob.nexp) - 21);
+  return prob.zero ? 0.0 : std::ldexp(prob.sig, -static_cast<int>(prob.nexp) - 23);
+}
+
+bool same_prob(const rpa::Prob &a, const rpa::Prob &b) {
+  return a.zero == b.zero && a.attended == b.attended && a.nexp == b.nexp && a.sig == b.sig;
+}
+
+// 2^(x / 2^24) within the table and polynomial error
+bool near_exponential(const rpa::Prob &prob, int64_t x) {
+  const long double exact = std::exp2(static_cast<long double>(x) / kScoreUnit);
+  return std::fabs(static_cast<long double>(prob_value(prob)) - exact) <= exact * std::ldexp(1.0L, -23);
+}
+
+rpa::Score finite_score(int64_t value) {
+  rpa::Score score;
+  score.value = value;
+  return score;
+}
+
+rpa::Score flagged_score(bool poison) {
+  rpa::Score score;
+  (poison ? score.poison : score.neg_inf) = true;
+  return score;
+}
+
+rpa::Score random_page_score(int32_t center) {
+  const uint32_t kind = random_below(40);
+  if (kind < 10) return flagged_score(false);
+  if (kind == 10) return flagged_score(true);
+  if (kind == 11) return finite_score(random_below(2) != 0 ? kScoreTop : kScoreBottom);
+  if (kind == 12) {
+    const int64_t edge = (int64_t{center} - 254) * kScoreUnit;
+    return finite_score(edge + static_cast<int64_t>(random_below(5)) - 2);
+  }
+  if (kind == 13) {
+    const int64_t top = (random_below(2) != 0 ? int64_t{32767} : int64_t{-32768}) * kScoreUnit;
+    return finite_score(top + static_cast<int64_t>(random_below(1u << 26)) - (int64_t{1} << 25));
+  }
+  std::normal_distribution<double> normal(center, 1.0 + random_below(100));
+  const int64_t value = std::llround(std::ldexp(normal(rng), 24)) + static_cast<int64_t>(random_below(1u << 12));
+  return finite_score(std::clamp(value, kScoreBottom, kScoreTop));
 }
 
 void check_softmax() {
-  // Probabilities worked by hand from the formulas, with T[j] from the host exponential
-  {
-    const uint32_t scores[6] = {0xc06ccccdu, 0xc0a3ef9eu, 0xc04001a3u, 0xc37a8000u, 0xc380f333u, 0xc0600000u};
-    const uint32_t nexp[6] = {1, 3, 1, 248, 255, 1};
-    const uint32_t sig[6] = {2581896, 3851528, 4194012, 2965820, 2247681, 2965820};
-    uint32_t page[16];
-    for (uint32_t t = 0; t < 16; ++t) page[t] = t < 6 ? scores[t] : kNegInf;
-    page[7] = 0xc3814000u;
-    page[8] = 0xc3810000u;
-    rpa::HeadState state;
-    rpa::Prob probs[16];
-    uint32_t shift = 0;
-    bool fresh = false;
-    rpa::softmax_page(state, page, probs, shift, fresh);
-    bool same = fresh && shift == 0 && state.runmax == -3 && !state.empty && probs[7].zero && !probs[8].zero &&
-                probs[8].nexp == 255 && probs[8].sig == 2097152;
-    for (uint32_t t = 0; t < 6; ++t) same &= !probs[t].zero && probs[t].nexp == nexp[t] && probs[t].sig == sig[t];
-    check(same, "softmax directed", "worked page");
-
-    // Token 7 underflowed but stays attended, masked tokens are not attended
-    bool attended = probs[7].attended && probs[8].attended;
-    for (uint32_t t = 0; t < 16; ++t) attended &= probs[t].attended == (t < 6 || t == 7 || t == 8);
-    check(attended, "softmax attended", "worked page");
-
-    // A jump of the running maximum by more than 511 saturates the shift
-    const uint32_t before = state.sum;
-    page[0] = 0x44800000u;
-    rpa::softmax_page(state, page, probs, shift, fresh);
-    check(!fresh && shift == 511 && state.runmax == 1024 &&
-              state.sum == rpa::fp32_scale_add(before, 511, rpa::align_sum(std::vector<rpa::Lane>{rpa::prob_lane(probs[0])}.data(), 1, 4), 0),
-          "softmax directed", "saturated shift %u", shift);
+  // Ceiling
+  const std::vector<std::pair<int64_t, int32_t>> ceilings = {
+      {0, 0},
+      {1, 1},
+      {-1, 0},
+      {kScoreUnit, 1},
+      {kScoreUnit + 1, 2},
+      {-kScoreUnit, -1},
+      {-kScoreUnit - 1, -1},
+      {-kScoreUnit + 1, 0},
+      {32767 * kScoreUnit, 32767},
+      {32767 * kScoreUnit + 1, 32767},
+      {-32768 * kScoreUnit, -32768},
+      {-32768 * kScoreUnit - 1, -32768},
+      {-32769 * kScoreUnit, -32768},
+      {kScoreTop, 32767},
+      {kScoreBottom, -32768},
+  };
+  for (const auto &[value, expected] : ceilings) {
+    check(rpa::score_ceiling(value) == expected && spec_ceiling(value) == expected, "softmax ceiling",
+          "ceil(%lld) = %d, expected %d", static_cast<long long>(value), rpa::score_ceiling(value), expected);
   }
 
+  // Worked page: X = 0, -1, j 5 r 12345, -254 * 2^24, one below it, j 40 r 200000, -7
   {
-    uint32_t page[16];
-    for (uint32_t t = 0; t < 16; ++t) page[t] = t % 3 == 0 ? kNegInf : (t % 3 == 1 ? kFp32Nan : kPosInf);
+    rpa::Score page[16];
+    for (auto &score : page) score = flagged_score(false);
+    const int64_t values[7] = {0, -1, -kScoreUnit + (5 << 18) + 12345, -254 * kScoreUnit, -254 * kScoreUnit - 1,
+                               -3 * kScoreUnit + (40 << 18) + 200000, -7};
+    for (int t = 0; t < 7; ++t) page[t] = finite_score(values[t]);
+    page[8] = flagged_score(true);
+    const uint32_t nexp[7] = {0, 1, 1, 254, 0, 3, 1};
+    const uint32_t sig[7] = {8388608, 16777215, 8859911, 8388608, 0, 13044343, 16777211};
+    rpa::HeadState state;
+    rpa::Prob probs[16];
+    uint32_t shift = 7;
+    bool fresh = false;
+    rpa::softmax_page(state, page, probs, shift, fresh);
+    bool same = fresh && shift == 0 && state.runmax == 0 && !state.empty && state.poison;
+    for (int t = 0; t < 7; ++t) {
+      same &= probs[t].attended && probs[t].zero == (t == 4) && probs[t].nexp == nexp[t] && probs[t].sig == sig[t];
+      same &= same_prob(probs[t], spec_probability(values[t], 0));
+    }
+    for (int t = 7; t < 16; ++t) same &= !probs[t].attended && probs[t].zero;
+    check(same, "softmax worked", "first page");
+
+    // The running maximum jumps by 1024, so the shift saturates and the old sum vanishes
+    for (auto &score : page) score = flagged_score(false);
+    page[3] = finite_score(1024 * kScoreUnit);
+    rpa::softmax_page(state, page, probs, shift, fresh);
+    check(!fresh && shift == 511 && state.runmax == 1024 && state.sum == 0x3f800000u && probs[3].nexp == 0 &&
+              probs[3].sig == 8388608,
+          "softmax worked", "saturated shift %u, sum 0x%08x", shift, state.sum);
+  }
+
+  // Scores above the saturated running maximum give X > 0, which counts as X = 0
+  {
+    rpa::Score page[16];
+    for (auto &score : page) score = flagged_score(false);
+    page[0] = finite_score(kScoreTop);
+    page[1] = finite_score(40000 * kScoreUnit + 5);
+    page[2] = finite_score(32766 * kScoreUnit);
     rpa::HeadState state;
     rpa::Prob probs[16];
     uint32_t shift = 0;
     bool fresh = false;
     rpa::softmax_page(state, page, probs, shift, fresh);
-    bool none = state.poison && state.empty && !fresh;
+    check(state.runmax == 32767 && probs[0].nexp == 0 && probs[0].sig == 8388608 && probs[1].nexp == 0 &&
+              probs[1].sig == 8388608 && probs[2].nexp == 1 && probs[2].sig == 8388608,
+          "softmax worked", "saturated running maximum");
+
+    // A page whose maximum lies below -32768 - 254 underflows every token but still starts the head
+    rpa::HeadState low;
+    for (auto &score : page) score = flagged_score(false);
+    page[5] = finite_score(kScoreBottom);
+    rpa::softmax_page(low, page, probs, shift, fresh);
+    check(fresh && !low.empty && low.runmax == -32768 && low.sum == 0 && probs[5].attended && probs[5].zero,
+          "softmax worked", "page below the running maximum range");
+  }
+
+  // A page of masked and poisoned tokens leaves the state alone
+  {
+    rpa::Score page[16];
+    for (uint32_t t = 0; t < 16; ++t) page[t] = flagged_score(t % 3 == 1);
+    page[2].value = 5;  // ignored under a flag
+    rpa::HeadState state;
+    state.empty = false;
+    state.runmax = 12;
+    state.sum = 0x40000000u;
+    rpa::Prob probs[16];
+    uint32_t shift = 9;
+    bool fresh = true;
+    rpa::softmax_page(state, page, probs, shift, fresh);
+    bool none = state.poison && !state.empty && state.runmax == 12 && state.sum == 0x40000000u && !fresh && shift == 0;
     for (const rpa::Prob &prob : probs) none &= !prob.attended && prob.zero;
-    check(none, "softmax attended", "poisoned page attends a token");
+    check(none, "softmax masked page", "state or probabilities changed");
   }
 
+  // Every fraction f of X = -2^24 + f, against the formula and the exponential
+  {
+    rpa::Score page[16];
+    page[0] = finite_score(0);
+    long double worst = 0;
+    uint32_t top_sig = 0;
+    bool all_same = true;
+    bool all_near = true;
+    for (int64_t f = 0; f < kScoreUnit; f += 15) {
+      for (int t = 1; t < 16; ++t) page[t] = finite_score(std::min<int64_t>(-kScoreUnit + f + t - 1, -1));
+      rpa::HeadState state;
+      rpa::Prob probs[16];
+      uint32_t shift = 0;
+      bool fresh = false;
+      rpa::softmax_page(state, page, probs, shift, fresh);
+      for (int t = 1; t < 16; ++t) {
+        const int64_t x = page[t].value;
+        all_same &= same_prob(probs[t], spec_probability(x, 0));
+        all_near &= near_exponential(probs[t], x);
+        const long double exact = std::exp2(static_cast<long double>(x) / kScoreUnit);
+        worst = std::max(worst, std::fabs(static_cast<long double>(prob_value(probs[t])) - exact) / exact);
+        top_sig = std::max(top_sig, probs[t].sig);
+      }
+    }
+    check(all_same, "softmax fraction sweep", "probability differs from the formula");
+    check(all_near, "softmax fraction sweep", "probability beyond 2^-23 of the exponential");
+    check(top_sig == (1u << 24) - 1, "softmax fraction sweep", "largest significand %u", top_sig);
+    std::printf("probability error against 2^(X / 2^24): at most 2^%.2f\n", static_cast<double>(std::log2(worst)));
+  }
+
+  // Random pages
   for (int i = 0; i < 100000; ++i) {
     rpa::HeadState state;
     state.empty = random_below(3) == 0;
+    state.poison = random_below(10) == 0;
     state.runmax = static_cast<int32_t>(random_below(64)) - 32;
+    if (random_below(20) == 0) state.runmax = random_below(2) != 0 ? 32767 : -32768;
     state.sum = as_bits(static_cast<float>(1.0 + random_below(1000) / 100.0));
     const rpa::HeadState before = state;
 
-    uint32_t scores[16];
-    std::normal_distribution<double> normal(static_cast<double>(random_below(40)) - 20.0, 1.0 + random_below(30));
-    for (auto &score : scores) {
-      score = as_bits(static_cast<float>(normal(rng)));
-      if (random_below(4) == 0) score = kNegInf;
-    }
-    if (random_below(50) == 0) scores[random_below(16)] = random_below(2) != 0 ? kFp32Nan : kPosInf;
+    const int32_t center = state.runmax + static_cast<int32_t>(random_below(40)) - 20;
+    rpa::Score scores[16];
+    for (auto &score : scores) score = random_page_score(center);
 
     rpa::Prob probs[16];
     uint32_t shift = 0;
     bool fresh = false;
     rpa::softmax_page(state, scores, probs, shift, fresh);
 
-    // Independent page maximum and running maximum
+    // Poison and page maximum
     bool poison = before.poison;
-    double page_max = -INFINITY;
-    for (const uint32_t score : scores) {
-      const float value = as_float(score);
-      if (std::isnan(value) || value == INFINITY) {
-        poison = true;
-        continue;
-      }
-      page_max = std::max(page_max, static_cast<double>(value));
+    bool any = false;
+    int64_t page_max = 0;
+    for (const rpa::Score &score : scores) {
+      poison |= score.poison;
+      if (score.poison || score.neg_inf) continue;
+      page_max = any ? std::max(page_max, score.value) : score.value;
+      any = true;
     }
     check(state.poison == poison, "softmax poison", "poison bit");
-    if (page_max == -INFINITY) {
-      check(!fresh && shift == 0 && state.empty == before.empty && state.runmax == before.runmax &&
-                state.sum == before.sum,
-            "softmax masked page", "state changed");
+    if (!any) {
+      bool masked = !fresh && shift == 0 && state.empty == before.empty && state.runmax == before.runmax &&
+                    state.sum == before.sum;
+      for (const rpa::Prob &prob : probs) masked &= !prob.attended && prob.zero;
+      check(masked, "softmax masked page", "state changed");
       continue;
     }
-    const auto ceiling = static_cast<int32_t>(std::clamp(std::ceil(page_max), -32768.0, 32767.0));
+
+    // Running maximum
+    const int32_t ceiling = spec_ceiling(page_max);
     const int32_t runmax = before.empty ? ceiling : std::max(before.runmax, ceiling);
     check(!state.empty && state.runmax == runmax && fresh == before.empty, "softmax running max",
           "runmax %d expected %d", state.runmax, runmax);
     check(shift == (before.empty ? 0u : static_cast<uint32_t>(std::min(runmax - before.runmax, 511))),
           "softmax shift", "shift %u", shift);
 
-    // Probabilities against the host exponential
+    // Probabilities
     double page_sum = 0.0;
     for (int t = 0; t < 16; ++t) {
-      const float value = as_float(scores[t]);
-      double expected = 0.0;
-      if (!std::isnan(value) && value != INFINITY && value != -INFINITY) {
-        const double x = std::floor(std::ldexp(value, 22)) - std::ldexp(runmax, 22);
-        if (x >= -255.0 * 4194304.0) expected = std::exp2(std::min(x, 0.0) / 4194304.0);
-      }
+      const rpa::Score &score = scores[t];
       const double got = prob_value(probs[t]);
       page_sum += got;
-      check(probs[t].attended == std::isfinite(value), "softmax attended", "score %a attended %d", value,
-            probs[t].attended);
-      check((expected == 0.0) == probs[t].zero && std::fabs(got - expected) <= expected * std::ldexp(1.0, -19),
-            "softmax probability", "score %a prob %a expected %a", value, got, expected);
+      if (score.poison || score.neg_inf) {
+        check(!probs[t].attended && probs[t].zero, "softmax attended", "masked token %d attended", t);
+        continue;
+      }
+      const rpa::Prob expected = spec_probability(score.value, runmax);
+      const int64_t x = std::min<int64_t>(score.value - int64_t{runmax} * kScoreUnit, 0);
+      check(same_prob(probs[t], expected), "softmax probability", "value %lld runmax %d: %u %u, expected %u %u",
+            static_cast<long long>(score.value), runmax, probs[t].nexp, probs[t].sig, expected.nexp, expected.sig);
+      check(expected.zero ? x < -254 * kScoreUnit : near_exponential(expected, x), "softmax exponential",
+            "X %lld", static_cast<long long>(x));
     }
     const double previous = before.empty ? 0.0 : std::ldexp(as_float(before.sum), -static_cast<int>(shift));
     const double expected_sum = previous + page_sum;
-    const double bound = page_sum * std::ldexp(1.0, -20) + expected_sum * std::ldexp(1.0, -22);
+    const double bound = page_sum * std::ldexp(1.0, -23) + expected_sum * std::ldexp(1.0, -22) + std::ldexp(1.0, -149);
     check(std::fabs(as_float(state.sum) - expected_sum) <= bound, "softmax sum", "sum %a expected %a",
           static_cast<double>(as_float(state.sum)), expected_sum);
   }
@@ -704,7 +1204,7 @@ HalvesSum bf16_partial_exact(const rpa::Prob probs[16], const uint16_t values[16
     }
     sig[t] = field == 0 ? fraction : 128 + fraction;
     if (probs[t].zero || sig[t] == 0) continue;
-    exp[t] = (field == 0 ? -133 : field - 134) - static_cast<int>(probs[t].nexp) - 21;
+    exp[t] = (field == 0 ? -133 : field - 134) - static_cast<int>(probs[t].nexp) - 23;
     top = any ? std::max(top, exp[t]) : exp[t];
     any = live[t] = true;
   }
@@ -745,7 +1245,7 @@ void check_value_partial() {
       const bool underflowed = probs[t].zero && random_below(2) == 0;
       probs[t].attended = !probs[t].zero || underflowed;
       probs[t].nexp = random_below(20);
-      probs[t].sig = (1u << 21) + random_below(1u << 21);
+      probs[t].sig = (1u << 23) + random_below(1u << 23);
       std::normal_distribution<double> normal(0.0, 2.0);
       double value = 0.0;
       if (fmt == Fmt::Fp8) {
@@ -792,7 +1292,7 @@ void check_value_partial() {
   check(rpa::value_partial(probs, elems, Fmt::Fp8) == 0, "value partial special", "zero probabilities mask NaN");
   probs[2].zero = false;
   probs[2].attended = true;
-  probs[2].sig = 2560000;
+  probs[2].sig = 10240000;
   check(rpa::value_partial(probs, elems, Fmt::Fp8) == kFp32Nan, "value partial special", "NaN value");
 
   // A token that is not attended is a zero lane even with a probability
@@ -817,29 +1317,29 @@ void check_value_halves() {
     bool differs;
     std::vector<Token> tokens;
   };
-  const Token one = {true, false, 0, 0x200000, 0x3f80};
-  const Token minus_one = {true, false, 0, 0x200000, 0xbf80};
-  const Token carry = {true, false, 0, 0x3fffff, 0x39ff};  // shift 12, both halves drop bits
+  const Token one = {true, false, 0, 0x800000, 0x3f80};
+  const Token minus_one = {true, false, 0, 0x800000, 0xbf80};
+  const Token carry = {true, false, 0, 0xffffff, 0x39ff};  // shift 12, both halves drop bits
   const std::vector<Case> cases = {
-      {"carry dropped", 0x3a7efff8u, true, {one, carry, minus_one}},
-      {"carry dropped, negative value", 0xba7efff8u, true, {one, {true, false, 0, 0x3fffff, 0xb9ff}, minus_one}},
-      {"three carries dropped", 0x3b3f3ffau, true, {one, carry, carry, carry, minus_one}},
-      {"shift within F", 0x3e7efffcu, false, {one, {true, false, 0, 0x3fffff, 0x3dff}, minus_one}},
-      {"bits dropped without carry", 0x3a2a0000u, false, {one, {true, false, 0, 0x2aaaab, 0x39ff}, minus_one}},
-      {"high half only, shift 31", 0x30800000u, true, {one, {true, false, 0, 0x2aaaaa, 0x307f}, minus_one}},
-      {"high half only, shift 32", 0x30000000u, true, {one, {true, false, 0, 0x303031, 0x2fff}, minus_one}},
-      {"shift 31 without carry", 0x30a00000u, false, {one, {true, false, 0, 0x2aaaab, 0x307f}, minus_one}},
-      {"past the window, shift 34", 0x00000000u, false, {one, {true, false, 0, 0x2aaaaa, 0xaeff}, minus_one}},
+      {"carry dropped", 0x3a7efffeu, true, {one, carry, minus_one}},
+      {"carry dropped, negative value", 0xba7efffeu, true, {one, {true, false, 0, 0xffffff, 0xb9ff}, minus_one}},
+      {"three carries dropped", 0x3b3f3ffeu, true, {one, carry, carry, carry, minus_one}},
+      {"shift within F", 0x3e7effffu, false, {one, {true, false, 0, 0xffffff, 0x3dff}, minus_one}},
+      {"bits dropped without carry", 0x3a2a0000u, false, {one, {true, false, 0, 0xaaaaab, 0x39ff}, minus_one}},
+      {"high half only, shift 33", 0x2f800000u, true, {one, {true, false, 0, 0xaaaaaa, 0x2f7f}, minus_one}},
+      {"high half only, shift 34", 0x2f000000u, true, {one, {true, false, 0, 0xc0c0c4, 0x2eff}, minus_one}},
+      {"shift 33 without carry", 0x2fa00000u, false, {one, {true, false, 0, 0xaaaaab, 0x2f7f}, minus_one}},
+      {"past the window, shift 36", 0x00000000u, false, {one, {true, false, 0, 0xaaaaaa, 0xadff}, minus_one}},
       {"subnormal value, low half only", 0x000001e0u, false,
-       {{true, false, 0, 0x200000, 0x0010}, {true, false, 12, 0x3fffff, 0x000f}, {true, false, 0, 0x200000, 0x8010}}},
-      {"value without low half", 0x3a6ffffcu, false, {one, {true, false, 0, 0x3fffff, 0x39f0}, minus_one}},
-      {"zero values", 0x087efffcu, false,
-       {{true, false, 0, 0x200000, 0x0000}, {true, false, 0, 0x200000, 0x8000}, {true, false, 100, 0x3fffff, 0x39ff}}},
-      {"underflowed finite values", 0x3a7efff8u, true,
+       {{true, false, 0, 0x800000, 0x0010}, {true, false, 12, 0xffffff, 0x000f}, {true, false, 0, 0x800000, 0x8010}}},
+      {"value without low half", 0x3a6fffffu, false, {one, {true, false, 0, 0xffffff, 0x39f0}, minus_one}},
+      {"zero values", 0x087effffu, false,
+       {{true, false, 0, 0x800000, 0x0000}, {true, false, 0, 0x800000, 0x8000}, {true, false, 100, 0xffffff, 0x39ff}}},
+      {"underflowed finite values", 0x3a7efffeu, true,
        {one, carry, minus_one, {true, true, 0, 0, 0x7f7f}, {true, true, 0, 0, 0xff7f}}},
       {"underflowed infinity", kNegInf, false, {one, carry, minus_one, {true, true, 0, 0, 0xff80}}},
-      {"NaN value", kFp32Nan, false, {one, carry, minus_one, {true, false, 0, 0x200000, 0xffc1}}},
-      {"infinity not attended", 0x3a7efff8u, true, {one, carry, minus_one, {false, false, 0, 0x200000, 0x7f80}}},
+      {"NaN value", kFp32Nan, false, {one, carry, minus_one, {true, false, 0, 0x800000, 0xffc1}}},
+      {"infinity not attended", 0x3a7efffeu, true, {one, carry, minus_one, {false, false, 0, 0x800000, 0x7f80}}},
   };
 
   for (const Case &test : cases) {
@@ -907,7 +1407,7 @@ void check_underflow_rule() {
     probs[0].zero = false;
     probs[0].attended = true;
     probs[0].nexp = 0;
-    probs[0].sig = 1u << 21;
+    probs[0].sig = 1u << 23;
     const uint16_t unit = test.fmt == Fmt::Fp8 ? 0x38 : 0x3f80;
     bytes[0][0] = static_cast<uint8_t>(unit);
     bytes[0][1] = static_cast<uint8_t>(unit >> 8);
@@ -929,11 +1429,11 @@ void check_underflow_rule() {
   }
 
   // Through the softmax: token 1 scores 300 below token 0 and underflows
-  uint32_t scores[16];
-  for (uint32_t &score : scores) score = kNegInf;
-  scores[0] = as_bits(10.0f);
-  scores[1] = as_bits(-290.0f);
-  scores[2] = as_bits(-240.0f);
+  rpa::Score scores[16];
+  for (rpa::Score &score : scores) score.neg_inf = true;
+  scores[0] = finite_score(10 * kScoreUnit);
+  scores[1] = finite_score(-290 * kScoreUnit);
+  scores[2] = finite_score(-240 * kScoreUnit);
   rpa::HeadState state;
   rpa::Prob probs[16];
   uint32_t shift = 0;
@@ -974,20 +1474,45 @@ void check_dpi() {
     const uint32_t kb = random_below(512);
     check(rpa_dpi_fp32_mul(a, b) == rpa::fp32_mul(a, b) && rpa_dpi_recip(a) == rpa::fp32_recip(a) &&
               rpa_dpi_scale_add(a, ka, b, kb) == rpa::fp32_scale_add(a, ka, b, kb) &&
-              rpa_dpi_bf16_product(a, b) == rpa::bf16_from_product(a, b) &&
-              rpa_dpi_score_constant(a, 64) == rpa::score_constant(a, 64),
+              rpa_dpi_bf16_product(a, b) == rpa::bf16_from_product(a, b),
           "dpi scalar", "operands 0x%08x 0x%08x", a, b);
   }
 
-  for (int i = 0; i < 2000; ++i) {
-    const uint32_t dim = random_below(2) != 0 ? 64 : 128;
+  // Score packing {poison, neg_inf, value}, worked
+  {
+    const auto dpi_score = [](const ScoreRows &rows, Fmt fmt, uint32_t dim, uint32_t k_scale) {
+      std::vector<svBitVecVal> query(64, 0);
+      std::vector<svBitVecVal> key(64, 0);
+      for (uint32_t j = 0; j < dim; ++j) pack(query, 16 * j, 16, rows.query[j]);
+      for (uint32_t j = 0; j < 2 * dim; ++j) pack(key, 8 * j, 8, rows.key[j]);
+      std::vector<svBitVecVal> out(2, 0xffffffffu);
+      rpa_dpi_score(query.data(), key.data(), fmt == Fmt::Fp8 ? 0 : 1, dim, k_scale, out.data());
+      return unpack(out, 0, 43);
+    };
+    const ScoreRows one = score_rows(Fmt::Bf16, 64, {{0x3f80, 0x3f80}});
+    const ScoreRows tiny = score_rows(Fmt::Bf16, 64, {{0x0001, 0x8001}});
+    const ScoreRows plus_inf = score_rows(Fmt::Bf16, 64, {{0x7f80, 0x3f80}});
+    const ScoreRows bottom = score_rows(Fmt::Bf16, 128, {{0x7180, 0xf180}});
+    const ScoreRows reduced = score_rows(Fmt::Fp8, 16, {{0x3f80, 0x38}});
+    check(dpi_score(one, Fmt::Bf16, 64, 0x3f800000u) == 3025550, "dpi score", "positive value");
+    check(dpi_score(tiny, Fmt::Bf16, 64, 0x00000001u) == (uint64_t{1} << 41) - 1, "dpi score", "value -1");
+    check(dpi_score(bottom, Fmt::Bf16, 128, 0x3f800000u) == uint64_t{1} << 40, "dpi score", "value -2^40");
+    check(dpi_score(plus_inf, Fmt::Bf16, 64, 0x3f800000u) == uint64_t{1} << 42, "dpi score", "poison");
+    check(dpi_score(plus_inf, Fmt::Bf16, 64, 0xbf800000u) == uint64_t{1} << 41, "dpi score", "neg_inf");
+    check(dpi_score(reduced, Fmt::Fp8, 16, 0x3f800000u) == 6051101, "dpi score", "d 16");
+  }
+
+  for (int i = 0; i < 4000; ++i) {
+    const uint32_t dims[4] = {16, 32, 64, 128};
+    const uint32_t dim = dims[random_below(4)];
     const uint32_t fmt = random_below(2);
     std::vector<svBitVecVal> query(64, 0);
     std::vector<svBitVecVal> key(64, 0);
     std::vector<uint16_t> query_elems(128);
     std::vector<uint8_t> key_bytes(256);
+    const int exponent = static_cast<int>(random_below(20)) - 10;
     for (uint32_t j = 0; j < 128; ++j) {
-      query_elems[j] = bf16_encode(std::ldexp(static_cast<double>(random_u32()) - 2147483648.0, -31));
+      query_elems[j] = bf16_encode(std::ldexp(static_cast<double>(random_u32()) - 2147483648.0, exponent - 31));
       pack(query, 16 * j, 16, query_elems[j]);
     }
     for (uint32_t j = 0; j < 256; ++j) {
@@ -995,11 +1520,16 @@ void check_dpi() {
       if (fmt == 1 && j % 2 == 1) key_bytes[j] = static_cast<uint8_t>(0x3c + random_below(8) + (random_below(2) << 7));
       pack(key, 8 * j, 8, key_bytes[j]);
     }
-    const uint32_t constant = random_finite_fp32();
-    const uint32_t expected =
-        rpa::score(query_elems.data(), key_bytes.data(), fmt == 0 ? Fmt::Fp8 : Fmt::Bf16, dim, constant);
-    check(rpa_dpi_score(query.data(), key.data(), fmt, dim, constant) == expected, "dpi score", "d %u fmt %u",
-          dim, fmt);
+    const uint32_t k_scale = random_below(2) != 0 ? random_fp32() : random_scale(-10, 20) | random_below(2) << 31;
+    const rpa::Score expected = rpa::score(query_elems.data(), key_bytes.data(), fmt == 0 ? Fmt::Fp8 : Fmt::Bf16,
+                                           dim, rpa::score_constant(k_scale, dim));
+    std::vector<svBitVecVal> out(2, random_u32());
+    rpa_dpi_score(query.data(), key.data(), fmt, dim, k_scale, out.data());
+    const uint64_t bits = unpack(out, 0, 43);
+    const int64_t value = static_cast<int64_t>((bits & ((uint64_t{1} << 41) - 1)) ^ (uint64_t{1} << 40)) -
+                          (int64_t{1} << 40);
+    check(((bits >> 42) & 1) == expected.poison && ((bits >> 41) & 1) == expected.neg_inf && value == expected.value,
+          "dpi score", "d %u fmt %u K_SCALE 0x%08x", dim, fmt, k_scale);
   }
 
   for (int i = 0; i < 20000; ++i) {
@@ -1008,12 +1538,13 @@ void check_dpi() {
     state.poison = random_below(8) == 0;
     state.runmax = static_cast<int32_t>(random_below(200)) - 100;
     state.sum = as_bits(static_cast<float>(1.0 + random_below(100)));
-    uint32_t scores[16];
-    std::vector<svBitVecVal> packed_scores(16, 0);
+    rpa::Score scores[16];
+    std::vector<svBitVecVal> packed_scores(22, 0);
     for (uint32_t t = 0; t < 16; ++t) {
-      scores[t] = random_below(5) == 0 ? kNegInf : as_bits(static_cast<float>(random_below(4000)) / 16.0f - 130.0f);
-      if (random_below(100) == 0) scores[t] = kFp32Nan;
-      pack(packed_scores, 32 * t, 32, scores[t]);
+      scores[t] = random_page_score(state.runmax);
+      const uint64_t value = static_cast<uint64_t>(scores[t].value) & ((uint64_t{1} << 41) - 1);
+      pack(packed_scores, 43 * t, 43,
+           uint64_t{scores[t].poison} << 42 | uint64_t{scores[t].neg_inf} << 41 | value);
     }
     svBit empty = state.empty;
     svBit poison = state.poison;
@@ -1043,15 +1574,15 @@ void check_dpi() {
     bool same = empty == state.empty && poison == state.poison && runmax == state.runmax && sum == state.sum &&
                 shift == expected_shift && (fresh != 0) == expected_fresh;
     for (uint32_t t = 0; t < 16; ++t) {
-      const uint64_t bits = unpack(packed_probs, 31 * t, 31);
-      same &= ((bits >> 30) != 0) == probs[t].zero && ((bits >> 22) & 0xff) == probs[t].nexp &&
-              (bits & 0x3fffff) == probs[t].sig;
+      const uint64_t bits = unpack(packed_probs, 33 * t, 33);
+      same &= ((bits >> 32) != 0) == probs[t].zero && ((bits >> 24) & 0xff) == probs[t].nexp &&
+              (bits & 0xffffff) == probs[t].sig;
     }
     check(same, "dpi softmax", "page %d", i);
     bool same_attended = empty_att == empty && poison_att == poison && runmax_att == runmax && sum_att == sum &&
                          shift_att == shift && fresh_att == fresh && (attended_bits >> 16) == 0xffffu;
     for (uint32_t t = 0; t < 16; ++t) {
-      same_attended &= unpack(probs_att, 31 * t, 31) == unpack(packed_probs, 31 * t, 31) &&
+      same_attended &= unpack(probs_att, 33 * t, 33) == unpack(packed_probs, 33 * t, 33) &&
                        (((attended_bits >> t) & 1u) != 0) == probs[t].attended;
     }
     check(same_attended, "dpi softmax attended", "page %d", i);
@@ -1098,7 +1629,7 @@ void check_dpi() {
       pack(sig, 32 * lane, 32, lanes[lane].sig);
       pack(exp, 12 * lane, 12, static_cast<uint32_t>(lanes[lane].exp) & 0xfffu);
     }
-    const uint32_t frac = random_below(2) != 0 ? 4 : 8;
+    const uint32_t frac = random_below(2) != 0 ? 4 : 15;
     check(rpa_dpi_align_sum16(sign.data(), sig.data(), exp.data(), nan.data(), inf.data(), frac) ==
               rpa::align_sum(lanes, 16, frac),
           "dpi align sum", "set %d", i);
@@ -1205,11 +1736,6 @@ struct Placement {
   uint64_t out_addr = 0;
   std::map<uint32_t, uint32_t> physical;  // logical page to physical page
 };
-
-uint32_t random_scale(int low, int high) {
-  const double mantissa = 1.0 + random_below(1 << 20) / double(1 << 20);
-  return as_bits(static_cast<float>(std::ldexp(mantissa, low + static_cast<int>(random_below(high - low + 1)))));
-}
 
 std::vector<uint8_t> random_row(Fmt fmt, uint32_t dim, double mean, double sigma) {
   std::normal_distribution<double> normal(mean, sigma);
@@ -1652,7 +2178,7 @@ void write_underflow_jobs(std::ofstream &out) {
     job.dim = 64;
     job.heads = 2;
     job.tok_end = 40;
-    job.k_scale = as_bits(static_cast<float>(gap.score / (64 * 512.0 * as_float(0x3e38aa3bu))));
+    job.k_scale = as_bits(static_cast<float>(gap.score / (64 * 512.0 * M_LOG2E / 8)));
     job.v_scale = 0x3fc00000u;
     for (uint32_t h = 0; h < job.heads; ++h) {
       for (uint32_t j = 0; j < job.dim; ++j) {
@@ -1732,7 +2258,7 @@ void write_underflow_jobs(std::ofstream &out) {
   job.heads = 1;
   job.tok_begin = 3;
   job.tok_end = 37;
-  job.k_scale = as_bits(static_cast<float>(500.0 / (128 * 448.0 * as_float(0x3e0293eeu))));
+  job.k_scale = as_bits(static_cast<float>(500.0 / (128 * 448.0 * M_LOG2E / std::sqrt(128.0))));
   for (uint32_t j = 0; j < job.dim; ++j) {
     job.query.push_back(0x80);
     job.query.push_back(0x3f);

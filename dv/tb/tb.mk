@@ -29,10 +29,12 @@ $(TB_BIN): $(TB_DEPS)
 # One make target per line of the test list. Every seed runs, a failing
 # seed fails the target, and tests marked f64 check their JSON dumps too.
 # A test of the known-failures list is run and reported but does not fail
-# the target, and fails it once it passes, so that the list stays true.
+# the target, and fails it once it passes, so that the list stays true. A
+# line that names the test and f64 does the same for its float64 check alone.
 tb_seeds = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk '$$1 == "$(1)" { for (i = 3; i <= NF; i++) print $$i }')
 tb_check = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk '$$1 == "$(1)" { print $$2 }')
-tb_known = $(shell sed -e 's/\#.*//' $(TB_KNOWN) | awk '$$1 == "$(1)" { print "known" }')
+tb_known = $(shell sed -e 's/\#.*//' $(TB_KNOWN) | awk '$$1 == "$(1)" && NF == 1 { print "known" }')
+tb_known_f64 = $(shell sed -e 's/\#.*//' $(TB_KNOWN) | awk '$$1 == "$(1)" && $$2 == "f64" { print "known" }')
 
 define TB_TEST_RULE
 .PHONY: top-$(1)
@@ -52,8 +54,14 @@ top-$(1): $(TB_BIN)
 	  grep -E '^(TARGET|PERF|TEST)' $$$$log; \
 	  $(if $(call tb_known,$(1)),echo "top-$(1): seed $$$$seed passes but is on the known-failures list"; exit 1;) \
 	done
-	$(if $(call tb_known,$(1)),,$(if $(filter f64,$(call tb_check,$(1))),$(PYTHON) dv/model/f64_check.py $(TB_BUILD)/$(1)/*.jsonl \
-	  --report $(TB_BUILD)/$(1)/f64_report.txt))
+	$(if $(call tb_known,$(1)),,$(if $(filter f64,$(call tb_check,$(1))),$(if $(call tb_known_f64,$(1)), \
+	  rm -f $(TB_BUILD)/$(1)/f64_report.txt; \
+	  if $(PYTHON) dv/model/f64_check.py $(TB_BUILD)/$(1)/*.jsonl --report $(TB_BUILD)/$(1)/f64_report.txt; then \
+	    echo "top-$(1): float64 check passes but is on the known-failures list"; exit 1; \
+	  fi; \
+	  grep -qx FAIL $(TB_BUILD)/$(1)/f64_report.txt || { echo "top-$(1): float64 check did not run"; exit 1; }; \
+	  echo "top-$(1): float64 check KNOWN FAILURE (Raipur-ATTN known issues)", \
+	  $(PYTHON) dv/model/f64_check.py $(TB_BUILD)/$(1)/*.jsonl --report $(TB_BUILD)/$(1)/f64_report.txt)))
 endef
 
 TB_TEST_NAMES := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF { print $$1 }')

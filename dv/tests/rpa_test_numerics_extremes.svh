@@ -83,6 +83,65 @@ class rpa_test_numerics_base extends rpa_tb_test;
                          expected));
   endfunction
 
+  function automatic void expect_header(rpa_tb_job job, int head, bit [31:0] m, bit [31:0] l);
+    expect_word(job, $sformatf("m of head %0d", head), out_header(job, head), int'(m));
+    expect_word(job, $sformatf("l of head %0d", head), out_header(job, 8 + head), int'(l));
+  endfunction
+
+  // Header word that the rules bound but do not fix
+  function automatic void expect_between(rpa_tb_job job, string what, int seen, real low, real high,
+                                         bit whole = 1'b0);
+    real value = bits_real(seen, -1);
+    if (seen[30:23] == 8'hFF || value < low || value > high || (whole && value != $floor(value)))
+      tb_error($sformatf("%s: %s is 0x%08h, the rules give a %s from %0g to %0g", job.describe(), what,
+                         seen, whole ? "whole number" : "value", low, high));
+  endfunction
+
+  // Elements [first, last) of a head, all one word
+  function automatic void expect_elems(rpa_tb_job job, int head, int first, int last, int expected);
+    for (int elem = first; elem < last; elem++) begin
+      int seen = out_elem(job, head, elem);
+      if (seen != expected) begin
+        tb_error($sformatf("%s: head %0d element %0d is 0x%0h, the rules give 0x%0h", job.describe(),
+                           head, elem, seen, expected));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic int nan_word(rpa_tb_job job);
+    return job.op() == OpPartial ? 32'h7FC0_0000 : 16'h7FC0;
+  endfunction
+
+  function automatic int minus_inf_word(rpa_tb_job job);
+    return job.op() == OpPartial ? 32'hFF80_0000 : 16'hFF80;
+  endfunction
+
+  // Head in which one token of a BF16 job weighs one and every other token
+  // zero, so each element is the token's value times V_SCALE rounded once.
+  // A merge rounds the FP32 body of the partial again to BF16.
+  function automatic void expect_one_token(rpa_tb_job job, int head, rpa_tb_job source, longint token,
+                                           bit [127:0] skip = '0);
+    longint row = row_addr(source, 1, token);
+    real scale = bits_real(source.regs[REG_V_SCALE], -1);
+    for (int elem = 0; elem < job.head_dim(); elem++) begin
+      real product = bits_real(tb_mem_read32(row + 2 * elem) & 16'hFFFF, Bf16) * scale;
+      int seen = out_elem(job, head, elem);
+      bit [31:0] expected;
+      if (skip[elem]) continue;
+      case (job.op())
+        OpPartial: expected = round_exact(product, 23);
+        OpNorm: expected = round_exact(product, 7);
+        default: expected = round_exact(bits_real(round_exact(product, 23), -1), 7);
+      endcase
+      if (seen != int'(expected)) begin
+        tb_error($sformatf("%s: head %0d element %0d is 0x%0h, token %0d alone gives 0x%0h",
+                           job.describe(), head, elem, seen, token, expected));
+        return;
+      end
+    end
+  endfunction
+
   function automatic rpa_tb_job as_partial(rpa_tb_job job, string name);
     rpa_tb_job partial = job.clone(name);
     partial.regs[REG_CFG][1:0] = OpPartial;
@@ -139,13 +198,15 @@ class rpa_test_numerics_base extends rpa_tb_test;
   endfunction
 
   // SCORE CONTROL
-  // K_SCALE that makes the job constant exactly 1.0
+  // K_SCALE whose job constant is 1 + 5 * 2^-31 at d = 64 and 1 - 80 * 2^-31
+  // at d = 128. No K_SCALE gives exactly 1, so a score can lie a few steps of
+  // 2^-24 off its raw sum.
   function automatic bit [31:0] unit_scale(int head_dim);
     return head_dim == 64 ? 32'h40B1_7218 : 32'h40FA_F232;
   endfunction
 
-  // BF16 job in which head h scores token t with key[t][h] + key[t][h + 8]
-  // exactly, from a query of 1.0 at those two elements and zero elsewhere.
+  // BF16 job in which head h scores token t with key[t][h] + key[t][h + 8],
+  // from a query of 1.0 at those two elements and zero elsewhere
   function automatic rpa_tb_job scored(string name, int op, int head_dim, int heads,
                                        int unsigned tok_begin, int unsigned tok_end,
                                        int unsigned win_begin = 0);
@@ -293,12 +354,13 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
     builder.masked_special_permille = 150;
   endtask
 
-  // SCORES BEYOND THE FP32 RANGE
-  // Queries of 2^60 against keys near 2^-60 give ordinary scores. A key row
-  // of +-2^60 brings the raw score near 2^127, and the job constant then
-  // takes it past FP32: plus infinity poisons the head and minus infinity
-  // masks the token, values and all.
-  function automatic rpa_tb_job overflow_job(string name, int op, int unsigned tok_end);
+  // SCORE LIMITS
+  // Queries of +-2^60 against keys below 2^-57 give scores below 2100 in
+  // magnitude. A key row of 2^60 takes the raw score to +-2^127, and the
+  // score saturates. The top limit lifts m to 32767 and weighs one. The
+  // bottom limit leaves the token attended with zero probability, so its NaN
+  // and infinite values still reach the output.
+  function automatic rpa_tb_job limit_job(string name, int op, int unsigned tok_end);
     rpa_tb_job job;
     builder.k_scale = 32'h4180_0000;
     builder.key_profile.exp_lo = -63;
@@ -313,60 +375,157 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
     return job;
   endfunction
 
-  task automatic score_overflow();
-    rpa_tb_job job;
-    longint query;
-
-    // token 20 poisons head 0 and is masked in head 1, and head 2 sees a
-    // finite score of 2^121, far above its running maximum range
-    job = overflow_job("overflow_one_row", OpNorm, 70);
-    query = job.get_addr(REG_Q_LO);
+  // Token 20 holds one key in every element, NaN values in elements 0 to 63
+  // and minus infinity above. Head 2 reads key element 0 alone.
+  function automatic void set_one_row(rpa_tb_job job, bit [15:0] key);
+    longint query = job.get_addr(REG_Q_LO);
     for (int j = 1; j < 128; j++) set_elem(query, Bf16, 256 + j, 16'h0000);
-    set_row(row_addr(job, 0, 20), Bf16, 128, 16'h5D80);
+    set_row(row_addr(job, 0, 20), Bf16, 128, key);
     for (int j = 0; j < 128; j++) set_elem(row_addr(job, 1, 20), Bf16, j, j < 64 ? 16'h7FC0 : 16'hFF80);
-    one(job);
-    expect_head(job, 0, HeadNan);
-    expect_head(job, 1, HeadFinite);
-    expect_head(job, 2, HeadNotFinite);
+  endfunction
 
-    // a whole page of minus infinity in head 1, first in the job and again
-    // between attended pages
-    job = overflow_job("overflow_masked_pages", OpPartial, 64);
-    for (int t = 3; t < 16; t++) set_token(job, t, 16'h5D80, 16'h7FC0);
-    for (int t = 32; t < 48; t++) set_token(job, t, 16'h5D80, 16'hFF80);
+  // Page 0 with NaN values and page 2 with minus infinity
+  function automatic void set_limit_pages(rpa_tb_job job, bit [15:0] key);
+    for (int t = 3; t < 16; t++) set_token(job, t, key, 16'h7FC0);
+    for (int t = 32; t < 48; t++) set_token(job, t, key, 16'hFF80);
+  endfunction
+
+  function automatic void expect_row_values(rpa_tb_job job, int head);
+    expect_elems(job, head, 0, 64, nan_word(job));
+    expect_elems(job, head, 64, 128, minus_inf_word(job));
+  endfunction
+
+  // Head whose maximum comes from ordinary scores and whose top token
+  // weighs at least 0.5
+  function automatic void expect_ordinary_header(rpa_tb_job job, int head, int tokens);
+    expect_between(job, $sformatf("m of head %0d", head), out_header(job, head), -2100, 2100, 1'b1);
+    expect_between(job, $sformatf("l of head %0d", head), out_header(job, 8 + head), 0.5, tokens);
+  endfunction
+
+  task automatic score_limits();
+    rpa_tb_job job;
+
+    // token 20 weighs one in heads 0 and 2 and zero in head 1, and its
+    // values reach all three
+    job = limit_job("saturated_one_row", OpNorm, 70);
+    set_one_row(job, 16'h5D80);
     one(job);
-    expect_head(job, 1, HeadFinite);
+    for (int h = 0; h < 3; h++) expect_row_values(job, h);
+    job = as_partial(job, "saturated_one_row_partial");
+    one(job);
+    for (int h = 0; h < 3; h++) expect_row_values(job, h);
+    expect_header(job, 0, 32'h46FF_FE00, 32'h3F80_0000);
+    expect_header(job, 2, 32'h46FF_FE00, 32'h3F80_0000);
+    expect_ordinary_header(job, 1, 67);
+
+    // a whole page at the bottom limit in head 1, first in the job and again
+    // between ordinary pages, and 29 tokens of weight one in heads 0 and 2
+    job = limit_job("saturated_pages", OpPartial, 64);
+    set_limit_pages(job, 16'h5D80);
+    one(job);
+    expect_ordinary_header(job, 1, 32);
+    expect_head(job, 1, HeadNan);
+    expect_header(job, 0, 32'h46FF_FE00, 32'h41E8_0000);
+    expect_header(job, 2, 32'h46FF_FE00, 32'h41E8_0000);
     expect_head(job, 2, HeadNan);
 
-    // every token minus infinity in head 1: read but empty
-    job = overflow_job("overflow_all_masked", OpPartial, 40);
+    // every token at the bottom limit in head 1: attended, but l = 0
+    job = limit_job("saturated_all_low", OpPartial, 40);
     for (int t = 3; t < 40; t++) set_token(job, t, 16'h5D80, 16'h7FC0);
     one(job);
-    expect_word(job, "m of head 1", out_header(job, 1), 32'hFF80_0000);
-    expect_word(job, "l of head 1", out_header(job, 9), 32'h0);
+    expect_header(job, 1, 32'hC700_0000, 32'h0);
+    expect_head(job, 1, HeadNan);
+    expect_header(job, 0, 32'h46FF_FE00, 32'h4214_0000);
+    expect_head(job, 0, HeadNan);
+
+    job = limit_job("saturated_all_low_norm", OpNorm, 40);
+    for (int t = 3; t < 40; t++) set_token(job, t, 16'h5D80, 16'h7FC0);
+    one(job);
     expect_head(job, 1, HeadZero);
     expect_head(job, 0, HeadNan);
 
-    job = overflow_job("overflow_all_masked_norm", OpNorm, 40);
-    for (int t = 3; t < 40; t++) set_token(job, t, 16'h5D80, 16'h7FC0);
+    // Largest finite K_SCALE. Every score saturates or is zero, so each
+    // probability is 0 or 1 and l counts tokens. Token 20 lifts head 0 to
+    // the top.
+    builder.k_scale = 32'h7F7F_FFFF;
+    one(builder.attention("saturated_max_scale", 0, OpNorm, Fp8, 64, 8, 0, 45));
+    job = builder.attention("saturated_max_scale_partial", 0, OpPartial, Bf16, 64, 4, 5, 45);
+    builder.k_scale = 0;
+    set_head_query(job, 0, 16'h3F80);
+    set_row(row_addr(job, 0, 20), Bf16, 64, 16'h3F80);
+    one(job);
+    expect_word(job, "m of head 0", out_header(job, 0), 32'h46FF_FE00);
+    for (int h = 0; h < 4; h++)
+      expect_between(job, $sformatf("l of head %0d", h), out_header(job, 8 + h), h == 0 ? 1 : 0, 40, 1'b1);
+  endtask
+
+  // INFINITE KEYS
+  // The same rows with a key of plus infinity give infinite raw scores. Plus
+  // infinity poisons heads 0 and 2, and minus infinity masks the token in
+  // head 1, values and all. Head 2 of the one-row job meets the infinity
+  // with zero query elements, so its raw score is NaN.
+  task automatic infinite_keys();
+    rpa_tb_job job;
+
+    job = limit_job("inf_key_one_row", OpNorm, 70);
+    set_one_row(job, 16'h7F80);
+    one(job);
+    expect_head(job, 0, HeadNan);
+    expect_head(job, 1, HeadFinite);
+    expect_head(job, 2, HeadNan);
+    job = as_partial(job, "inf_key_one_row_partial");
+    one(job);
+    expect_header(job, 0, 32'h7FC0_0000, 32'h7FC0_0000);
+    expect_header(job, 2, 32'h7FC0_0000, 32'h7FC0_0000);
+    expect_ordinary_header(job, 1, 67);
+    expect_head(job, 1, HeadFinite);
+
+    // a whole page masked in head 1, first in the job and again between
+    // attended pages
+    job = limit_job("inf_key_masked_pages", OpPartial, 64);
+    set_limit_pages(job, 16'h7F80);
+    one(job);
+    expect_ordinary_header(job, 1, 32);
+    expect_head(job, 1, HeadFinite);
+    expect_header(job, 2, 32'h7FC0_0000, 32'h7FC0_0000);
+    expect_head(job, 2, HeadNan);
+
+    // every token masked in head 1: read but empty
+    job = limit_job("inf_key_all_masked", OpPartial, 40);
+    for (int t = 3; t < 40; t++) set_token(job, t, 16'h7F80, 16'h7FC0);
+    one(job);
+    expect_header(job, 1, 32'hFF80_0000, 32'h0);
+    expect_head(job, 1, HeadZero);
+    expect_header(job, 0, 32'h7FC0_0000, 32'h7FC0_0000);
+    expect_head(job, 0, HeadNan);
+
+    job = limit_job("inf_key_all_masked_norm", OpNorm, 40);
+    for (int t = 3; t < 40; t++) set_token(job, t, 16'h7F80, 16'h7FC0);
     one(job);
     expect_head(job, 1, HeadZero);
+    expect_head(job, 0, HeadNan);
 
-    // largest finite K_SCALE: random tokens overflow either way
-    builder.k_scale = 32'h7F7F_FFFF;
-    one(builder.attention("overflow_max_scale", 0, OpNorm, Fp8, 64, 8, 0, 45));
-    one(builder.attention("overflow_max_scale_partial", 0, OpPartial, Bf16, 64, 4, 5, 45));
-    builder.k_scale = 0;
+    // one NaN key element poisons every head
+    job = builder.attention("nan_key_bf16", 0, OpPartial, Bf16, 128, 3, 0, 40);
+    set_elem(row_addr(job, 0, 25), Bf16, 77, 16'hFFC1);
+    one(job);
+    for (int h = 0; h < 3; h++) begin
+      expect_header(job, h, 32'h7FC0_0000, 32'h7FC0_0000);
+      expect_head(job, h, HeadNan);
+    end
   endtask
 
   // SCORE PATTERNS
-  // One head per pattern, scores set exactly. Values of column 63 of the
-  // tokens that head 6 masks are NaN.
+  // One head per pattern. Tokens 70 and 71 hold NaN and minus infinity in
+  // value columns 5 and 6, and pages 0 and 2 hold them in column 63.
   function automatic rpa_tb_job patterns(string name, int op);
     rpa_tb_job job = scored(name, op, 64, 8, 3, 80);
 
-    // 0: one score far above, the rest at the edge of the probability range
-    for (int t = 3; t < 80; t++) set_score(job, 0, t, t % 2 ? bf16(-255) : bf16(-254));
+    // 0: one score far above, the rest just inside and just outside the
+    // probability range. The 2^-20 added to -254 makes up for the job
+    // constant lying above 1.
+    for (int t = 3; t < 80; t++)
+      set_score(job, 0, t, t % 2 ? bf16(-255) : bf16(-254), t % 2 ? 16'h0000 : bf16(2.0 ** -20));
     set_score(job, 0, 41, bf16(0.5));
 
     // 1: scores above the saturated running maximum all weigh one
@@ -399,37 +558,50 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
     set_score(job, 5, 50, bf16(-255));
     set_score(job, 5, 70, bf16(40960));
 
-    // 6: minus infinity on page 0 and page 2
+    // 6: page 0 and page 2 at the bottom limit, attended with zero
+    // probability, so column 63 still takes their NaN and infinite values
     for (int t = 3; t < 16; t++) set_score(job, 6, t, 16'hFF7F, 16'hFF7F);
     for (int t = 32; t < 48; t++) set_score(job, 6, t, 16'hFF7F, 16'hFF7F);
     for (int t = 3; t < 16; t++) set_elem(row_addr(job, 1, t), Bf16, 63, 16'h7FC0);
     for (int t = 32; t < 48; t++) set_elem(row_addr(job, 1, t), Bf16, 63, 16'hFF80);
 
-    // 7: plus infinity from a raw score past FP32 on page 3
+    // 7: a raw score past FP32 on page 3 saturates, so token 55 alone
+    // weighs one
     set_score(job, 7, 55, 16'h7F7F, 16'h7F7F);
     return job;
   endfunction
 
-  // Columns 5, 6 and 63 carry the NaN and infinite values of heads 2 and 6
+  // Head 7 of a pattern job or of its merge. Token 55 gives every column but
+  // the three that carry NaN and minus infinity.
+  function automatic void expect_pattern_top(rpa_tb_job job, rpa_tb_job source);
+    bit [127:0] special_columns = (128'h1 << 5) | (128'h1 << 6) | (128'h1 << 63);
+    expect_one_token(job, 7, source, 55, special_columns);
+    expect_elems(job, 7, 5, 6, nan_word(job));
+    expect_elems(job, 7, 6, 7, minus_inf_word(job));
+    expect_elems(job, 7, 63, 64, nan_word(job));
+  endfunction
+
+  // Columns 5, 6 and 63 carry NaN and infinite values into every head
   task automatic score_patterns();
     bit [127:0] special_columns = (128'h1 << 5) | (128'h1 << 6) | (128'h1 << 63);
-    rpa_tb_job job = patterns("patterns_norm", OpNorm);
+    rpa_tb_job whole = patterns("patterns_norm", OpNorm);
+    rpa_tb_job job = whole;
     one(job);
     expect_head(job, 0, HeadFinite, special_columns);
     expect_head(job, 1, HeadFinite, special_columns);
     expect_head(job, 2, HeadZero);
     expect_head(job, 3, HeadNotFinite);
     expect_head(job, 4, HeadFinite, special_columns);
-    expect_head(job, 7, HeadNan);
-    if (out_elem(job, 6, 63) == 16'h7FC0)
-      tb_error($sformatf("%s: head 6 element 63 is NaN from masked tokens", job.describe()));
+    expect_head(job, 6, HeadFinite, special_columns);
+    expect_elems(job, 6, 63, 64, 16'h7FC0);
+    expect_pattern_top(job, whole);
 
-    job = as_partial(job, "patterns_partial");
+    job = as_partial(whole, "patterns_partial");
     one(job);
     expect_word(job, "m of head 1", out_header(job, 1), 32'h46FF_FE00);
-    expect_word(job, "m of head 2", out_header(job, 2), 32'hC700_0000);
-    expect_word(job, "l of head 2", out_header(job, 10), 32'h0);
-    expect_word(job, "m of head 7", out_header(job, 7), 32'h7FC0_0000);
+    expect_header(job, 2, 32'hC700_0000, 32'h0);
+    expect_header(job, 7, 32'h46FF_FE00, 32'h3F80_0000);
+    expect_pattern_top(job, whole);
   endtask
 
   // Scores within range, so float64 attention applies
@@ -449,6 +621,7 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
   task automatic key_scales();
     bit [31:0] ranged[4] = '{32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h007F_FFFF};
     bit [31:0] special[3] = '{32'h7F80_0000, 32'hFF80_0000, 32'hFFC0_1234};
+    bit [31:0] infinite[2] = '{32'h7F80_0000, 32'hFF80_0000};
     foreach (ranged[i]) begin
       rpa_tb_job job = builder.attention($sformatf("k_scale_%08h", ranged[i]), 0, OpNorm, i % 2 ? Fp8 : Bf16,
                                          64, 3, 5, 44);
@@ -472,6 +645,28 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
       expect_head(job, i == 1 ? 0 : 1, HeadNan);
     end
     builder.key_profile.sign_mode = 0;
+
+    // Every raw score has the sign that an infinite K_SCALE sends to minus
+    // infinity, but for one token in heads 1 to 4. Heads 1 and 2 hold a zero
+    // raw score (signed zeros, and 1.5 - 1.5), head 3 a subnormal of the
+    // other sign and head 4 a subnormal of the same sign.
+    foreach (infinite[i]) begin
+      bit sign = infinite[i][31];
+      rpa_tb_job job = scored($sformatf("k_scale_%08h_zero_raw", infinite[i]), OpPartial, 64, 5, 0, 40);
+      job.regs[REG_K_SCALE] = infinite[i];
+      for (int t = 0; t < 40; t++)
+        for (int h = 0; h < 5; h++) set_score(job, h, t, {~sign, 15'h4000});
+      set_score(job, 1, 17, 16'h0000, 16'h8000);
+      set_score(job, 2, 33, bf16(1.5), bf16(-1.5));
+      set_score(job, 3, 9, {sign, 15'h0001});
+      set_score(job, 4, 25, {~sign, 15'h0001});
+      one(job);
+      for (int h = 0; h < 5; h++) begin
+        bit poisoned = h >= 1 && h <= 3;
+        expect_header(job, h, poisoned ? 32'h7FC0_0000 : 32'hFF80_0000, poisoned ? 32'h7FC0_0000 : 32'h0);
+        expect_head(job, h, poisoned ? HeadNan : HeadZero);
+      end
+    end
 
     // NaN K_SCALE on an empty range reads nothing and leaves heads empty
     begin
@@ -658,7 +853,31 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
     cuts = '{5, 9, 13, 21, 27, 33, 37, 41, 47, 53, 56, 61, 66, 71, 75};
     split_and_merge(whole, cuts, 0, 1'b0, merge);
     expect_head(merge, 2, HeadZero);
-    expect_head(merge, 7, HeadNan);
+    expect_pattern_top(merge, whole);
+
+    // infinite keys poison pieces of heads 0 and 2 and empty pieces of head 1
+    whole = limit_job("split16_inf_keys", OpNorm, 64);
+    set_limit_pages(whole, 16'h7F80);
+    one(whole);
+    cuts = '{4, 7, 13, 16, 19, 25, 31, 32, 33, 40, 47, 48, 50, 57, 62};
+    split_and_merge(whole, cuts, 1, 1'b0, merge);
+    expect_head(merge, 0, HeadNan);
+    expect_head(merge, 1, HeadFinite);
+    expect_head(merge, 2, HeadNan);
+  endtask
+
+  // A piece whose every score lies at the bottom limit has l = 0, so the
+  // merge ignores its NaN body, which the whole job passes on.
+  task automatic split_limits();
+    rpa_tb_job whole = limit_job("split_saturated_pages", OpNorm, 64);
+    rpa_tb_job merge;
+    set_limit_pages(whole, 16'h5D80);
+    one(whole);
+    expect_head(whole, 1, HeadNan);
+    split_and_merge(whole, '{9, 16, 21, 32, 40, 48, 55}, 0, 1'b0, merge);
+    expect_head(merge, 0, HeadNan);
+    expect_head(merge, 1, HeadFinite);
+    expect_head(merge, 2, HeadNan);
   endtask
 
   // Two pieces on the two copies, cut inside a page and inside a burst
@@ -894,7 +1113,8 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
     env.port[1].interleave = 1'b1;
     env.port[1].read_latency = 40;
     masked_specials();
-    score_overflow();
+    score_limits();
+    infinite_keys();
     score_patterns();
     ranged_patterns();
     key_scales();
@@ -905,6 +1125,7 @@ class rpa_test_numerics_extremes extends rpa_test_numerics_base;
     merge_extremes(128);
     split_two();
     split_sixteen();
+    split_limits();
     output_rounding(Bf16, OpNorm);
     output_rounding(Bf16, OpPartial);
     output_rounding(Fp8, OpNorm);

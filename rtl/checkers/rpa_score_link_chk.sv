@@ -15,18 +15,18 @@ module rpa_score_link_chk
     input logic                      dim128,
 
     // SCORES
-    input logic  valid,
-    input logic  ready,
-    input mark_e mark,
-    input tag_t  tag,
-    input head_t head,
-    input row_t  token,
-    input row_t  row_first,
-    input row_t  row_last,
-    input logic  pair,
-    input logic  last,
-    input fp32_t score0,
-    input fp32_t score1
+    input logic   valid,
+    input logic   ready,
+    input mark_e  mark,
+    input tag_t   tag,
+    input head_t  head,
+    input row_t   token,
+    input row_t   row_first,
+    input row_t   row_last,
+    input logic   pair,
+    input logic   last,
+    input score_t score0,
+    input score_t score1
 );
 
   logic take;

@@ -12,8 +12,8 @@ interface rpa_score_if;
   row_t  row_last;
   logic  pair;       // score1 is valid
   logic  last;       // last transfer of the page
-  fp32_t score0;
-  fp32_t score1;
+  score_t score0;
+  score_t score1;
 
   modport src(
       output valid,

@@ -52,8 +52,10 @@ package rpa_pkg;
   localparam int unsigned ShiftWidth = 9;
   localparam int unsigned ShiftMax = (1 << ShiftWidth) - 1;
   localparam int unsigned RunMaxWidth = 16;
-  localparam int unsigned ProbSigWidth = 22;
+  localparam int unsigned ProbSigWidth = 24;
   localparam int unsigned ProbExpWidth = 8;
+  localparam int unsigned ScoreFracBits = 24;
+  localparam int unsigned ScoreWidth = 41;  // 17 integer bits, saturated to +-2^16
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [AddrWidth-1:0] addr_t;
@@ -64,6 +66,16 @@ package rpa_pkg;
   typedef logic [15:0] bf16_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic signed [RunMaxWidth-1:0] runmax_t;
+  typedef logic signed [ScoreWidth-1:0] score_value_t;
+
+  // BASE-2 SCORE
+  // A finite score is value * 2^-24. Poison stands for NaN and plus infinity,
+  // and neg_inf for minus infinity; value is zero with either flag.
+  typedef struct packed {
+    logic         poison;
+    logic         neg_inf;
+    score_value_t value;
+  } score_t;
 
   // FP32 CONSTANTS
   localparam fp32_t Fp32PosZero = 32'h0000_0000;
@@ -71,8 +83,14 @@ package rpa_pkg;
   localparam fp32_t Fp32PosInf = 32'h7F80_0000;
   localparam fp32_t Fp32QuietNan = 32'h7FC0_0000;
   localparam bf16_t Bf16QuietNan = 16'h7FC0;
-  localparam fp32_t Log2eOverSqrt64 = 32'h3E38_AA3B;
-  localparam fp32_t Log2eOverSqrt128 = 32'h3E02_93EE;
+  localparam score_t ScoreZero = '{poison: 1'b0, neg_inf: 1'b0, value: '0};
+  localparam score_t ScoreNegInf = '{poison: 1'b0, neg_inf: 1'b1, value: '0};
+
+  // SCORE SCALE
+  // log2(e) / sqrt(d) as a 32-bit significand times 2^ScaleConstExp
+  localparam logic [31:0] ScaleConst64 = 32'hB8AA_3B29;
+  localparam logic [31:0] ScaleConst128 = 32'h8293_EDEC;
+  localparam int ScaleConstExp = -34;
 
   // DESCRIPTOR FIELDS
   typedef enum logic [1:0] {
@@ -151,7 +169,7 @@ package rpa_pkg;
     row_t        last;
   } rd_cmd_t;
 
-  // PROBABILITY VALUE: sig * 2^(-nexp - 21), or exactly zero
+  // PROBABILITY VALUE: sig * 2^(-nexp - 23), or exactly zero
   // A token with attended clear contributes exactly zero whatever its value
   // holds. An attended token with zero set follows the special-value rules of
   // its value element.

@@ -1,13 +1,16 @@
-// The score array: Emax search, lane products, exact sums and FP32 rounding of two halves.
+// The score array: Emax search, lane products and the exact sums of two halves.
 module rpa_score_array
   import rpa_pkg::*;
 #(
-    parameter  int unsigned Lanes      = NumLanes,
-    localparam int unsigned ElemWidth  = 16,
-    localparam int unsigned FieldWidth = 8,
-    localparam int unsigned QueryBits  = Lanes * ElemWidth,
-    localparam int unsigned KeyBits    = Lanes * ElemWidth / 2,
-    localparam int unsigned NumHalves  = 2
+    parameter  int unsigned Lanes        = NumLanes,
+    parameter  int unsigned Frac         = 15,
+    parameter  int unsigned SumWidth     = 39,
+    parameter  int unsigned LaneExpWidth = 10,
+    localparam int unsigned ElemWidth    = 16,
+    localparam int unsigned FieldWidth   = 8,
+    localparam int unsigned QueryBits    = Lanes * ElemWidth,
+    localparam int unsigned KeyBits      = Lanes * ElemWidth / 2,
+    localparam int unsigned NumHalves    = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,23 +33,24 @@ module rpa_score_array
     output logic                                 query_copy,
     output logic                                 query_load_block,
 
-    // RAW SCORES
-    output logic                  raw_valid,
-    output fp32_t [NumHalves-1:0] raw_score,
-    output logic                  busy
+    // EXACT HALF SUMS: S * 2^(Emax - Frac), or a special value
+    output logic                                   raw_valid,
+    output logic [NumHalves-1:0][    SumWidth-1:0] raw_sum,      // two's complement
+    output logic [NumHalves-1:0][LaneExpWidth-1:0] raw_emax,     // signed
+    output logic [NumHalves-1:0]                   raw_nan,
+    output logic [NumHalves-1:0]                   raw_pos_inf,
+    output logic [NumHalves-1:0]                   raw_neg_inf,
+    output logic                                   busy
 );
 
   // ARRAY SIZES
   localparam int unsigned SumExpWidth = 9;
-  localparam int unsigned SumWidth = 32;
   localparam int unsigned HalfLanes = Lanes / NumHalves;
   localparam int unsigned LaneTreeLevels = 4;
   localparam int unsigned TreeRows = rpa_csa_pkg::csa_rows_after(HalfLanes, LaneTreeLevels);
   localparam int unsigned CountWidth = $clog2(HalfLanes + 1);
-  localparam int unsigned LaneExpWidth = 10;
-  localparam int unsigned Frac = 8;
-  localparam int unsigned AlignedWidth = 24;
-  localparam int unsigned NormLatency = 2;
+  localparam int unsigned ProdWidth = 16;
+  localparam int unsigned AlignedWidth = ProdWidth + Frac;
   localparam int unsigned NumPairs = Lanes / 2;
   localparam int unsigned FlagLanes = 4;
   localparam int unsigned FlagGroups = Lanes / FlagLanes;
@@ -94,7 +98,6 @@ module rpa_score_array
   logic info_4_out;
   logic info_5_valid;
   logic info_5_out;
-  logic [NormLatency-1:0] norm_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,7 +109,6 @@ module rpa_score_array
       info_4_out   <= 1'b0;
       info_5_valid <= 1'b0;
       info_5_out   <= 1'b0;
-      norm_valid   <= '0;
     end else begin
       info_1 <= '{
           valid: issue,
@@ -122,13 +124,12 @@ module rpa_score_array
       info_4_out <= info_3.out;
       info_5_valid <= info_4_valid;
       info_5_out <= info_4_out;
-      norm_valid <= {norm_valid[NormLatency-2:0], info_5_out};
     end
   end
 
-  assign raw_valid = norm_valid[NormLatency-1];
+  assign raw_valid = info_5_out;
   assign busy = info_1.valid || info_2.valid || info_x.valid || info_3.valid || info_4_valid
-      || info_5_valid || (norm_valid != '0);
+      || info_5_valid;
 
   assign query_copy = long_row ? info_x.fresh : info_2.fresh;
   assign query_load_block = long_row && info_1.fresh;
@@ -265,6 +266,7 @@ module rpa_score_array
       .SumExpWidth(SumExpWidth),
       .BlockLanes (BlockLanes),
       .SumWidth   (SumWidth),
+      .Frac       (Frac),
       .TreeRows   (TreeRows),
       .CountWidth (CountWidth)
   ) u_lanes (
@@ -282,9 +284,9 @@ module rpa_score_array
   );
 
   // STAGE 4: HALF SUMS, JOIN AND CARRY-PROPAGATE
-  // A negative lane enters as its inverted truncated product without the sign
-  // bit, which is its value plus 2^24 - 1. For n negative lanes the correction
-  // row adds n - n * 2^24, whose two parts do not overlap.
+  // A negative lane enters as its inverted aligned product without the sign
+  // bit, which is its value plus 2^31 - 1. For n negative lanes the correction
+  // row adds n - n * 2^31, whose two parts do not overlap.
   logic [NumHalves-1:0][1:0][SumWidth-1:0] half_pair;
   logic [4:0][SumWidth-1:0] join_rows;
   logic [1:0][SumWidth-1:0] join_pair;
@@ -366,21 +368,10 @@ module rpa_score_array
     emax_5    <= emax_d;
   end
 
-  // STAGES N1 AND N2: ROUNDING
-  for (genvar half = 0; half < NumHalves; half++) begin : g_norm
-    rpa_score_norm #(
-        .SumWidth    (SumWidth),
-        .LaneExpWidth(LaneExpWidth),
-        .Frac        (Frac)
-    ) u_norm (
-        .clk    (clk),
-        .sum    (sum_5[half]),
-        .emax   (emax_5[half]),
-        .nan    (nan_5[half]),
-        .pos_inf(pos_inf_5[half]),
-        .neg_inf(neg_inf_5[half]),
-        .result (raw_score[half])
-    );
-  end
+  assign raw_sum = sum_5;
+  assign raw_emax = emax_5;
+  assign raw_nan = nan_5;
+  assign raw_pos_inf = pos_inf_5;
+  assign raw_neg_inf = neg_inf_5;
 
 endmodule

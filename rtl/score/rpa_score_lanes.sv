@@ -4,7 +4,8 @@ module rpa_score_lanes
 #(
     parameter  int unsigned Lanes       = NumLanes,
     parameter  int unsigned SumExpWidth = 9,
-    parameter  int unsigned SumWidth    = 32,
+    parameter  int unsigned SumWidth    = 39,
+    parameter  int unsigned Frac        = 15,
     parameter  int unsigned TreeRows    = 8,
     parameter  int unsigned CountWidth  = $clog2(Lanes / 2 + 1),
     parameter  int unsigned BlockLanes  = 16,
@@ -33,9 +34,8 @@ module rpa_score_lanes
   localparam int unsigned NibbleWidth = 4;
   localparam int unsigned NarrowWidth = 8 + NibbleWidth;
   localparam int unsigned ProdWidth = 16;
-  localparam int unsigned Frac = 8;
   localparam int unsigned AlignedWidth = ProdWidth + Frac;
-  localparam int unsigned AmountWidth = $clog2(AlignedWidth);
+  localparam int unsigned AmountWidth = $clog2(AlignedWidth + 1);  // all ones shifts everything out
 
   typedef logic [SumExpWidth-1:0] sum_exp_t;
   typedef logic [FieldWidth-1:0] field_t;

@@ -24,17 +24,46 @@ module rpa_score_unit
   localparam int unsigned OutDepth = 32;  // above the issue-to-output latency of 14 cycles
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
+  // SUM AND SCALE WIDTHS
+  localparam int unsigned SumFrac = 15;
+  localparam int unsigned SumWidth = 39;
+  localparam int unsigned LaneExpWidth = 10;
+  localparam int unsigned ConstWidth = 32;
+  localparam int unsigned ShiftBaseWidth = 10;
+  localparam int unsigned KSigWidth = rpa_fp32_pkg::Fp32SigBits;
+  localparam int unsigned KFracWidth = rpa_fp32_pkg::Fp32FracBits;
+  localparam int unsigned KFieldWidth = rpa_fp32_pkg::Fp32FieldBits;
+
+  typedef logic signed [ShiftBaseWidth-1:0] shift_base_t;
+
   // SCALE CONSTANTS
-  function automatic fp32_t log2e_over_sqrt(input int unsigned dim);
-    int unsigned ratio_log2;
-    fp32_t base;
-    ratio_log2 = $clog2(HeadDimMax / dim);
-    base = (ratio_log2 % 2 == 0) ? Log2eOverSqrt128 : Log2eOverSqrt64;
-    return base + (fp32_t'(ratio_log2 / 2) << rpa_fp32_pkg::Fp32FracBits);
+  // A head dimension below 64 takes the significand of 4 d and one more in
+  // the exponent, because 1 / sqrt(d) doubles with every factor of four.
+  function automatic logic [ConstWidth-1:0] scale_sig(input int unsigned dim);
+    return ($clog2(HeadDimMax / dim) % 2 == 0) ? ScaleConst128 : ScaleConst64;
   endfunction
 
-  localparam fp32_t LongConstant = log2e_over_sqrt(Lanes);
-  localparam fp32_t ShortConstant = log2e_over_sqrt(Lanes / 2);
+  function automatic int scale_exp(input int unsigned dim);
+    return ScaleConstExp + int'($clog2(HeadDimMax / dim) / 2);
+  endfunction
+
+  localparam logic [ConstWidth-1:0] LongConstant = scale_sig(Lanes);
+  localparam logic [ConstWidth-1:0] ShortConstant = scale_sig(Lanes / 2);
+
+  // The score is floor(S * C_sig * 2^sh) in steps of 2^-24, with
+  // sh = Emax + E_K + exp(c_d) + 24 + 24 - SumFrac, and the scale path takes
+  // the right shift ScoreWidth - sh as its base less Emax. E_K is the field
+  // less 150, with field 0 read as 1.
+  function automatic int shift_origin(input int unsigned dim);
+    return int'(ScoreWidth + SumFrac) - int'(KSigWidth + ScoreFracBits) - scale_exp(dim) +
+        rpa_fp32_pkg::Fp32LsbBias;
+  endfunction
+
+  localparam int LongOrigin = shift_origin(Lanes);
+  localparam int ShortOrigin = shift_origin(Lanes / 2);
+
+  // C_sig = floor(M_K * c_sig / 2^24) comes out of the scale path with Emax 0.
+  localparam shift_base_t ConstantShift = shift_base_t'(ScoreWidth + KSigWidth);
 
   // LANE COUNT
   if ((Lanes < MinLanes) || (Lanes > HeadDimMax) || ((Lanes & (Lanes - 1)) != 0)) begin : g_lanes
@@ -59,9 +88,32 @@ module rpa_score_unit
   } transfer_t;
 
   typedef struct packed {
-    fp32_t score1;
-    fp32_t score0;
+    score_t score1;
+    score_t score0;
   } score_pair_t;
+
+  // K_SCALE DECODE
+  logic [KFieldWidth-1:0] k_field;
+  logic [KFracWidth-1:0] k_frac;
+  logic [KFieldWidth-1:0] k_field_read;
+  logic k_negative_d;
+  logic k_nan_d;
+  logic k_inf_d;
+  logic k_zero_d;
+  logic [KSigWidth-1:0] k_sig_d;
+  shift_base_t shift_base_d;
+
+  assign k_field = compute_job.desc.k_scale[KFracWidth+:KFieldWidth];
+  assign k_frac = compute_job.desc.k_scale[KFracWidth-1:0];
+  assign k_negative_d = compute_job.desc.k_scale[KFracWidth+KFieldWidth];
+  assign k_nan_d = (k_field == '1) && (k_frac != '0);
+  assign k_inf_d = (k_field == '1) && (k_frac == '0);
+  assign k_zero_d = (k_field == '0) && (k_frac == '0);
+  assign k_sig_d = {k_field != '0, k_frac};
+
+  assign k_field_read = (k_field == '0) ? KFieldWidth'(1) : k_field;
+  assign shift_base_d = shift_base_t'(compute_job.desc.dim128 ? LongOrigin : ShortOrigin)
+      - shift_base_t'({1'b0, k_field_read});
 
   // JOB FIELDS
   // The fields are registered, and a job starts one cycle after active rises.
@@ -69,7 +121,12 @@ module rpa_score_unit
   fmt_e fmt;
   logic dim128;
   logic [3:0] heads;
-  fp32_t k_scale;
+  logic k_negative;  // K_SCALE, decoded
+  logic k_nan;
+  logic k_inf;
+  logic k_zero;
+  logic [KSigWidth-1:0] k_sig;
+  shift_base_t shift_base;
   logic issue_split;  // own copies of the mode flags, away from the array's buffer tree
   logic issue_long;
   head_t issue_last_pass;
@@ -86,7 +143,12 @@ module rpa_score_unit
     fmt         <= compute_job.desc.fmt;
     dim128      <= compute_job.desc.dim128;
     heads       <= compute_job.desc.heads;
-    k_scale     <= compute_job.desc.k_scale;
+    k_negative  <= k_negative_d;
+    k_nan       <= k_nan_d;
+    k_inf       <= k_inf_d;
+    k_zero      <= k_zero_d;
+    k_sig       <= k_sig_d;
+    shift_base  <= shift_base_d;
     issue_split <= (compute_job.desc.fmt == FMT_FP8) && !compute_job.desc.dim128;
     issue_long  <= (compute_job.desc.fmt == FMT_BF16) && compute_job.desc.dim128;
     load_short  <= (compute_job.desc.fmt == FMT_BF16) && !compute_job.desc.dim128;
@@ -167,22 +229,19 @@ module rpa_score_unit
   );
 
   // JOB CONSTANT
-  // C = mul(K_SCALE, c_d) goes through the score0 multiplier before the first
-  // row issues, which saves a multiplier of its own.
+  // C_sig goes through the scale path of score0 before the first row issues,
+  // which saves a multiplier of its own.
   const_state_e const_state;
-  logic const_inject;  // registered, so that it can steer the multiplier operands
-  logic [Fp32MulLatency-1:0] const_pending;
+  logic const_inject;  // registered, so that it can steer the scale operands
   logic const_capture;
-  fp32_t job_constant;
+  logic [ConstWidth-1:0] job_constant;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      const_state   <= CONST_IDLE;
-      const_inject  <= 1'b0;
-      const_pending <= '0;
+      const_state  <= CONST_IDLE;
+      const_inject <= 1'b0;
     end else begin
-      const_inject  <= job_live && (const_state == CONST_IDLE) && !const_inject;
-      const_pending <= {const_pending[Fp32MulLatency-2:0], const_inject};
+      const_inject <= job_live && (const_state == CONST_IDLE) && !const_inject;
       if (const_inject) const_state <= CONST_BUSY;
       if (const_capture) const_state <= CONST_READY;
     end
@@ -249,11 +308,18 @@ module rpa_score_unit
 
   // SCORE ARRAY
   logic raw_valid;
-  fp32_t [NumHalves-1:0] raw_score;
+  logic [NumHalves-1:0][SumWidth-1:0] raw_sum;
+  logic [NumHalves-1:0][LaneExpWidth-1:0] raw_emax;
+  logic [NumHalves-1:0] raw_nan;
+  logic [NumHalves-1:0] raw_pos_inf;
+  logic [NumHalves-1:0] raw_neg_inf;
   logic array_busy;
 
   rpa_score_array #(
-      .Lanes(Lanes)
+      .Lanes       (Lanes),
+      .Frac        (SumFrac),
+      .SumWidth    (SumWidth),
+      .LaneExpWidth(LaneExpWidth)
   ) u_array (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -272,40 +338,97 @@ module rpa_score_unit
       .query_copy       (query_copy),
       .query_load_block (load_block),
       .raw_valid        (raw_valid),
-      .raw_score        (raw_score),
+      .raw_sum          (raw_sum),
+      .raw_emax         (raw_emax),
+      .raw_nan          (raw_nan),
+      .raw_pos_inf      (raw_pos_inf),
+      .raw_neg_inf      (raw_neg_inf),
       .busy             (array_busy)
   );
 
   // SCALING
-  fp32_t [NumHalves-1:0] mul_a;
-  fp32_t [NumHalves-1:0] mul_b;
-  logic  [NumHalves-1:0] mul_in_valid;
-  logic  [NumHalves-1:0] mul_out_valid;
-  fp32_t [NumHalves-1:0] scaled;
+  logic [NumHalves-1:0] scale_in_valid;
+  logic [NumHalves-1:0][SumWidth-1:0] scale_sum;
+  logic [NumHalves-1:0][LaneExpWidth-1:0] scale_emax;
+  logic [NumHalves-1:0] scale_sum_nan;
+  logic [NumHalves-1:0] scale_sum_pos_inf;
+  logic [NumHalves-1:0] scale_sum_neg_inf;
+  logic [NumHalves-1:0][ConstWidth-1:0] scale_multiplier;
+  logic [NumHalves-1:0] scale_negative;
+  logic [NumHalves-1:0] scale_nan;
+  logic [NumHalves-1:0] scale_inf;
+  logic [NumHalves-1:0] scale_zero;
+  shift_base_t [NumHalves-1:0] scale_shift_base;
+  logic [NumHalves-1:0] scale_out_valid;
+  logic [NumHalves-1:0] scale_out_constant;
+  score_t [NumHalves-1:0] scaled;
 
-  assign mul_a[0] = const_inject ? k_scale : raw_score[0];
-  assign mul_b[0] = const_inject ? (dim128 ? LongConstant : ShortConstant) : job_constant;
-  assign mul_in_valid[0] = raw_valid || const_inject;
-  assign mul_a[1] = raw_score[1];
-  assign mul_b[1] = job_constant;
-  assign mul_in_valid[1] = raw_valid;
+  always_comb begin
+    scale_in_valid    = {raw_valid, raw_valid || const_inject};
+    scale_sum         = raw_sum;
+    scale_emax        = raw_emax;
+    scale_sum_nan     = raw_nan;
+    scale_sum_pos_inf = raw_pos_inf;
+    scale_sum_neg_inf = raw_neg_inf;
+    scale_multiplier  = {2{job_constant}};
+    scale_negative    = {2{k_negative}};
+    scale_nan         = {2{k_nan}};
+    scale_inf         = {2{k_inf}};
+    scale_zero        = {2{k_zero}};
+    scale_shift_base  = {2{shift_base}};
+    if (const_inject) begin
+      scale_sum[0]         = SumWidth'(k_sig);
+      scale_emax[0]        = '0;
+      scale_sum_nan[0]     = 1'b0;
+      scale_sum_pos_inf[0] = 1'b0;
+      scale_sum_neg_inf[0] = 1'b0;
+      scale_multiplier[0]  = dim128 ? LongConstant : ShortConstant;
+      scale_negative[0]    = 1'b0;
+      scale_nan[0]         = 1'b0;
+      scale_inf[0]         = 1'b0;
+      scale_zero[0]        = 1'b0;
+      scale_shift_base[0]  = ConstantShift;
+    end
+  end
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_scale
-    rpa_fp32_mul u_mul (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (mul_in_valid[half]),
-        .a        (mul_a[half]),
-        .b        (mul_b[half]),
-        .out_valid(mul_out_valid[half]),
-        .result   (scaled[half])
+    rpa_score_scale #(
+        .SumWidth      (SumWidth),
+        .LaneExpWidth  (LaneExpWidth),
+        .ConstWidth    (ConstWidth),
+        .ShiftBaseWidth(ShiftBaseWidth)
+    ) u_scale (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_valid      (scale_in_valid[half]),
+        .in_constant   (const_inject),
+        .sum           (scale_sum[half]),
+        .emax          (scale_emax[half]),
+        .sum_nan       (scale_sum_nan[half]),
+        .sum_pos_inf   (scale_sum_pos_inf[half]),
+        .sum_neg_inf   (scale_sum_neg_inf[half]),
+        .multiplier    (scale_multiplier[half]),
+        .scale_negative(scale_negative[half]),
+        .scale_nan     (scale_nan[half]),
+        .scale_inf     (scale_inf[half]),
+        .scale_zero    (scale_zero[half]),
+        .shift_base    (scale_shift_base[half]),
+        .out_valid     (scale_out_valid[half]),
+        .out_constant  (scale_out_constant[half]),
+        .score         (scaled[half])
     );
   end
 
-  assign const_capture = const_pending[Fp32MulLatency-1] && mul_out_valid[0];
+  assign const_capture = scale_out_valid[0] && scale_out_constant[0];
+
+  // Half 1 never takes the constant, which its checker confirms.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_constant;
+  assign unused_constant = scale_out_constant[1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    if (const_capture) job_constant <= scaled[0];
+    if (const_capture) job_constant <= scaled[0].value[ConstWidth-1:0];
   end
 
   // OUTPUT QUEUE
@@ -333,7 +456,7 @@ module rpa_score_unit
       .rst_n       (rst_n),
       .record_push (transfer_push),
       .record_in   (transfer_in),
-      .score_push  (mul_out_valid[1]),
+      .score_push  (scale_out_valid[1]),
       .score_in    (score_in),
       .out_valid   (score_valid),
       .out_ready   (scores.ready),
@@ -372,8 +495,8 @@ module rpa_score_unit
       scores.row_last  = '0;
       scores.pair      = 1'b0;
       scores.last      = 1'b0;
-      scores.score0    = Fp32PosZero;
-      scores.score1    = Fp32PosZero;
+      scores.score0    = ScoreZero;
+      scores.score1    = ScoreZero;
     end
   end
 

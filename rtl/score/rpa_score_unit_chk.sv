@@ -1,10 +1,11 @@
-// Query slot, staging read, output queue and marker rules of the score unit.
+// Query slot, staging read, job constant, output queue and marker rules of the score unit.
 module rpa_score_unit_chk
   import rpa_pkg::*;
 #(
     parameter int unsigned OutDepth = 14,
     parameter int unsigned CountWidth = 4,
-    parameter int unsigned BeatCountWidth = 7
+    parameter int unsigned BeatCountWidth = 7,
+    parameter int unsigned ConstWidth = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,16 +45,26 @@ module rpa_score_unit_chk
     input logic                       stage_ren,
     input logic  [ StageRowWidth-1:0] stage_addr,
 
+    // JOB CONSTANT
+    input logic                    const_ready,
+    input logic                    const_capture,
+    input logic   [ConstWidth-1:0] job_constant,
+    input logic                    k_zero,
+    input score_t                  constant_score,
+    input logic                    half_one_constant,
+
     // OUTPUT
-    input logic                   score_valid,
-    input logic                   score_ready,
-    input mark_e                  score_mark,
-    input logic  [CountWidth-1:0] transfers_held,
-    input logic  [CountWidth-1:0] scores_held,
-    input logic                   transfer_push,
-    input logic                   score_push,
-    input logic                   marker_sent,
-    input logic                   row_start
+    input logic                    score_valid,
+    input logic                    score_ready,
+    input mark_e                   score_mark,
+    input score_t                  score0,
+    input score_t                  score1,
+    input logic   [CountWidth-1:0] transfers_held,
+    input logic   [CountWidth-1:0] scores_held,
+    input logic                    transfer_push,
+    input logic                    score_push,
+    input logic                    marker_sent,
+    input logic                    row_start
 );
 
   localparam int unsigned MaxBeats = NumHeads * HeadDimMax * 16 / DataWidth;
@@ -148,6 +159,42 @@ module rpa_score_unit_chk
   stage_address_known :
   assert property (@(posedge clk) disable iff (!rst_n) stage_ren |-> !$isunknown(stage_addr));
 
+  // JOB CONSTANT
+  // C_sig is a plain 32-bit integer, zero exactly when K_SCALE is zero.
+  localparam int unsigned ScoreHighBits = ScoreWidth - ConstWidth;
+
+  constant_is_integer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      const_capture |-> !constant_score.poison && !constant_score.neg_inf
+      && (constant_score.value[ScoreWidth-1-:ScoreHighBits] == '0));
+
+  constant_zero_with_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      const_ready |-> ((job_constant == '0) == k_zero));
+
+  constant_in_half_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !half_one_constant);
+
+  // SCORES
+  // At most one flag is set, and a flagged score has a zero value. A marker
+  // carries zero scores.
+  function automatic bit score_well_formed(input score_t score);
+    return !(score.poison && score.neg_inf)
+        && (!(score.poison || score.neg_inf) || (score.value == '0));
+  endfunction
+
+  data_scores_well_formed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      score_valid && (score_mark == MARK_DATA) |-> score_well_formed(
+      score0
+  ) && score_well_formed(
+      score1
+  ));
+
+  marker_scores_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      score_valid && (score_mark != MARK_DATA) |-> (score0 == ScoreZero) && (score1 == ScoreZero));
+
   // OUTPUT QUEUES AND CREDITS
   // Every score in flight holds a reserved transfer entry.
   transfers_bounded :
@@ -186,46 +233,55 @@ endmodule
 bind rpa_score_unit rpa_score_unit_chk #(
     .OutDepth      (OutDepth),
     .CountWidth    (OutCountWidth),
-    .BeatCountWidth(7)
+    .BeatCountWidth(7),
+    .ConstWidth    (ConstWidth)
 ) u_score_unit_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .job_active    (compute_job.active),
-    .job_tag       (compute_job.tag),
-    .job_live      (job_live),
-    .fmt           (fmt),
-    .dim128        (dim128),
-    .query_valid   (query_in.valid),
-    .query_ready   (query_in.ready),
-    .query_mark    (query_in.mark),
-    .query_tag     (query_in.tag),
-    .query_data    (query_in.data),
-    .slot_used     (u_query.slot_used),
-    .slot_tag_0    (u_query.slot_tag[0]),
-    .slot_tag_1    (u_query.slot_tag[1]),
-    .slot_beats_0  (u_query.slot_beats[0]),
-    .slot_beats_1  (u_query.slot_beats[1]),
-    .slot_mark     (u_query.slot_mark),
-    .query_complete(query_complete),
-    .store_re      (u_query.store_re),
-    .next_ready    (next_ready),
-    .next_take     (next_take),
-    .page_valid    (key_pages.valid),
-    .page_ready    (key_pages.ready),
-    .page_mark     (key_pages.mark),
-    .page_tag      (key_pages.tag),
-    .page_slot     (key_pages.slot),
-    .page_first    (key_pages.first),
-    .page_last     (key_pages.last),
-    .stage_ren     (key_stage.ren),
-    .stage_addr    (key_stage.addr),
-    .score_valid   (scores.valid),
-    .score_ready   (scores.ready),
-    .score_mark    (scores.mark),
-    .transfers_held(transfers_held),
-    .scores_held   (scores_held),
-    .transfer_push (transfer_push),
-    .score_push    (mul_out_valid[1]),
-    .marker_sent   (marker_sent),
-    .row_start     (row_start)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .job_active       (compute_job.active),
+    .job_tag          (compute_job.tag),
+    .job_live         (job_live),
+    .fmt              (fmt),
+    .dim128           (dim128),
+    .query_valid      (query_in.valid),
+    .query_ready      (query_in.ready),
+    .query_mark       (query_in.mark),
+    .query_tag        (query_in.tag),
+    .query_data       (query_in.data),
+    .slot_used        (u_query.slot_used),
+    .slot_tag_0       (u_query.slot_tag[0]),
+    .slot_tag_1       (u_query.slot_tag[1]),
+    .slot_beats_0     (u_query.slot_beats[0]),
+    .slot_beats_1     (u_query.slot_beats[1]),
+    .slot_mark        (u_query.slot_mark),
+    .query_complete   (query_complete),
+    .store_re         (u_query.store_re),
+    .next_ready       (next_ready),
+    .next_take        (next_take),
+    .page_valid       (key_pages.valid),
+    .page_ready       (key_pages.ready),
+    .page_mark        (key_pages.mark),
+    .page_tag         (key_pages.tag),
+    .page_slot        (key_pages.slot),
+    .page_first       (key_pages.first),
+    .page_last        (key_pages.last),
+    .stage_ren        (key_stage.ren),
+    .stage_addr       (key_stage.addr),
+    .const_ready      (const_state == CONST_READY),
+    .const_capture    (const_capture),
+    .job_constant     (job_constant),
+    .k_zero           (k_zero),
+    .constant_score   (scaled[0]),
+    .half_one_constant(scale_out_valid[1] && scale_out_constant[1]),
+    .score_valid      (scores.valid),
+    .score_ready      (scores.ready),
+    .score_mark       (scores.mark),
+    .score0           (scores.score0),
+    .score1           (scores.score1),
+    .transfers_held   (transfers_held),
+    .scores_held      (scores_held),
+    .transfer_push    (transfer_push),
+    .score_push       (scale_out_valid[1]),
+    .marker_sent      (marker_sent),
+    .row_start        (row_start)
 );

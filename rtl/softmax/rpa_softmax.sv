@@ -28,16 +28,16 @@ module rpa_softmax
   } side_t;
 
   typedef struct packed {
-    mark_e mark;
-    tag_t  tag;
-    head_t head;
-    row_t  token;
-    row_t  row_first;
-    row_t  row_last;
-    logic  pair;
-    logic  last;
-    fp32_t score0;
-    fp32_t score1;
+    mark_e  mark;
+    tag_t   tag;
+    head_t  head;
+    row_t   token;
+    row_t   row_first;
+    row_t   row_last;
+    logic   pair;
+    logic   last;
+    score_t score0;
+    score_t score1;
   } score_beat_t;
 
   state_e state;

@@ -15,11 +15,11 @@ module rpa_softmax_intake
     input  row_t  row_last,
     input  logic  pair,
     input  logic  last,
-    input  fp32_t score0,
-    input  fp32_t score1,
-    output logic  accept,     // the data transfer on the link may be taken
-    input  logic  take,
-    output logic  busy,
+    input  score_t score0,
+    input  score_t score1,
+    output logic   accept,     // the data transfer on the link may be taken
+    input  logic   take,
+    output logic   busy,
 
     // PAGE BUFFER WRITE PORT
     output logic                     buffer_we,
@@ -38,15 +38,7 @@ module rpa_softmax_intake
 );
 
   localparam int unsigned Banks = 2;
-  localparam int unsigned ScoreWidth = 32;
-  localparam int unsigned FieldBits = 8;
-  localparam int unsigned FracBits = 23;
-  localparam logic [FieldBits-1:0] FieldMax = '1;
-
-  // Unsigned order of FP32 values, NaN excluded.
-  function automatic logic [ScoreWidth-1:0] order_key(input fp32_t score);
-    return score[31] ? ~score : {1'b1, score[30:0]};
-  endfunction
+  localparam int unsigned ScoreBits = $bits(score_t);
 
   // BANK STATE
   // A bank is held from the first transfer of its page until the reader has
@@ -84,16 +76,16 @@ module rpa_softmax_intake
   end
 
   // STAGE 1: ACCEPTED TRANSFER
-  head_t head_q1;
-  row_t  token_q1;
-  row_t  row_first_q1;
-  row_t  row_last_q1;
-  logic  pair_q1;
-  logic  pair_select_q1;  // copy for the score select
-  logic  last_q1;
-  logic  bank_q1;
-  fp32_t score0_q1;
-  fp32_t score1_q1;
+  head_t  head_q1;
+  row_t   token_q1;
+  row_t   row_first_q1;
+  row_t   row_last_q1;
+  logic   pair_q1;
+  logic   pair_select_q1;  // copy for the score select
+  logic   last_q1;
+  logic   bank_q1;
+  score_t score0_q1;
+  score_t score1_q1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -115,16 +107,23 @@ module rpa_softmax_intake
   end
 
   // The score select has its own copy of the pair flag, so that the flag that
-  // feeds the group end and the stall drives a handful of loads. Both blocks
-  // carry keep because yosys merges flip-flops that share a D input.
+  // feeds the group end and the stall drives a handful of loads. The write
+  // mask has its own lane valid bits, because each of them drives the mask
+  // pins of a whole score in the macros. The copies carry keep because yosys
+  // merges flip-flops that share a D input.
+  logic [Lanes-1:0] mask_valid_q1;
+
   (* keep *)
   always_ff @(posedge clk) pair_q1 <= pair;
 
   (* keep *)
   always_ff @(posedge clk) pair_select_q1 <= pair;
 
+  (* keep *)
+  always_ff @(posedge clk) mask_valid_q1 <= {pair || head[0], pair || !head[0]};
+
   logic [Lanes-1:0] lane_valid;
-  fp32_t [Lanes-1:0] lane_score;
+  score_t [Lanes-1:0] lane_score;
   logic group_start_q1;
 
   assign lane_valid[0] = pair_q1 || !head_q1[0];
@@ -139,35 +138,34 @@ module rpa_softmax_intake
   assign buffer_we = take_q1;
   assign buffer_waddr = {bank_q1, head_q1[HeadWidth-1:1], token_q1};
   assign buffer_wdata = {lane_score[1], lane_score[0]};
-  assign buffer_wmask = {{ScoreWidth{lane_valid[1]}}, {ScoreWidth{lane_valid[0]}}};
+  assign buffer_wmask = {{ScoreBits{mask_valid_q1[1]}}, {ScoreBits{mask_valid_q1[0]}}};
 
   // HEAD PAIR MAXIMUM
-  logic  [Lanes-1:0] acc_live;
-  logic  [Lanes-1:0] acc_poison;
-  fp32_t [Lanes-1:0] acc_max;
+  logic [Lanes-1:0] acc_live;
+  logic [Lanes-1:0] acc_poison;
+  score_value_t [Lanes-1:0] acc_max;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic [FieldBits-1:0] field;
+    score_value_t value;
+    score_value_t largest;
     logic finite;
-    logic poison;
     logic base_live;
     logic base_poison;
     logic larger;
 
-    assign field = lane_score[lane][30:FracBits];
-    assign finite = field != FieldMax;
-    assign poison = field == FieldMax
-        && (lane_score[lane][FracBits-1:0] != '0 || !lane_score[lane][31]);
+    assign value = lane_score[lane].value;
+    assign largest = acc_max[lane];
+    assign finite = !lane_score[lane].poison && !lane_score[lane].neg_inf;
     assign base_live = acc_live[lane] && !group_start_q1;
     assign base_poison = acc_poison[lane] && !group_start_q1;
-    assign larger = order_key(lane_score[lane]) > order_key(acc_max[lane]);
+    assign larger = value > largest;
 
     always_ff @(posedge clk) begin
       if (take_q1) begin
         if (lane_valid[lane]) begin
           acc_live[lane]   <= base_live || finite;
-          acc_poison[lane] <= base_poison || poison;
-          if (finite && (!base_live || larger)) acc_max[lane] <= lane_score[lane];
+          acc_poison[lane] <= base_poison || lane_score[lane].poison;
+          if (finite && (!base_live || larger)) acc_max[lane] <= value;
         end else if (group_start_q1) begin
           acc_live[lane]   <= 1'b0;
           acc_poison[lane] <= 1'b0;

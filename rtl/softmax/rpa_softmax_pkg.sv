@@ -10,11 +10,11 @@ package rpa_softmax_pkg;
   localparam int unsigned HeadCountWidth = HeadWidth + 1;
   localparam int unsigned BufferWords = 2 * (NumHeads / Lanes) * PageTokens;
   localparam int unsigned WordAddrWidth = $clog2(BufferWords);
-  localparam int unsigned WordWidth = Lanes * 32;
+  localparam int unsigned WordWidth = Lanes * $bits(score_t);
 
   // SCORE BOUNDS
-  localparam int unsigned FloorWidth = RunMaxWidth + 1;
-  localparam int unsigned NexpWidth = ProbExpWidth + 1;  // 256 marks a page below the cutoff
+  localparam int unsigned FloorWidth = ScoreWidth - ScoreFracBits;
+  localparam int unsigned NexpWidth = ProbExpWidth + 1;  // 255 marks a page below the cutoff
 
   typedef logic signed [FloorWidth-1:0] floor_t;
 
@@ -22,7 +22,7 @@ package rpa_softmax_pkg;
     logic    live;     // a finite score reached the lane
     logic    poison;   // a NaN or plus-infinity score reached the lane
     runmax_t ceiling;  // ceil of the largest finite score, saturated
-    floor_t  floor;    // floor of the same score, saturated to the wider range
+    floor_t  floor;    // floor of the same score
   } lane_bounds_t;
 
   // One head pair of one page, complete in the page buffer.
@@ -35,56 +35,25 @@ package rpa_softmax_pkg;
     lane_bounds_t [Lanes-1:0] lanes;
   } group_t;
 
-  // Ceil and floor of a finite FP32 score. Scores of 2^16 and above in
-  // magnitude saturate both.
-  function automatic lane_bounds_t score_bounds(input fp32_t score);
-    localparam int unsigned SigBits = 24;
-    localparam int unsigned FracBits = SigBits - 1;
-    localparam int unsigned FieldBits = 8;
-    localparam int unsigned WholeBits = 16;
-    localparam int unsigned WideBits = FloorWidth + 1;
-    localparam logic [FieldBits-1:0] FieldOne = 8'd127;
-    localparam logic [FieldBits-1:0] FieldSaturate = 8'd143;
-    localparam logic [FieldBits-1:0] FieldWhole = 8'd150;
+  // Ceil and floor of a finite score. The score range fits the floor exactly,
+  // and only the ceiling saturates.
+  function automatic lane_bounds_t score_bounds(input score_value_t value);
+    localparam int unsigned RoundWidth = FloorWidth + 1;
     localparam runmax_t CeilingMax = runmax_t'(16'sh7FFF);
     localparam runmax_t CeilingMin = runmax_t'(-16'sh8000);
-    localparam floor_t FloorMax = floor_t'(17'sh0FFFF);
-    localparam floor_t FloorMin = floor_t'(-17'sh10000);
     lane_bounds_t bounds;
-    logic [FieldBits-1:0] field;
-    logic [SigBits-1:0] sig;
-    logic [4:0] right_shift;
-    logic [WholeBits-1:0] whole;
-    logic fraction;
-    logic signed [WideBits-1:0] up;
     floor_t down;
-    field = score[30:FracBits];
-    sig = {field != '0, score[FracBits-1:0]};
-    right_shift = 5'(FieldWhole - field);
-    whole = WholeBits'(sig >> right_shift);
-    fraction = (sig & ~({SigBits{1'b1}} << right_shift)) != '0;
-    if (field < FieldOne) begin
-      whole = '0;
-      fraction = sig != '0;
-    end
-    if (score[31]) begin
-      up   = -WideBits'(whole);
-      down = -FloorWidth'(whole) - FloorWidth'(fraction);
-    end else begin
-      up   = WideBits'(whole) + WideBits'(fraction);
-      down = FloorWidth'(whole);
-    end
-    bounds.live   = 1'b1;
+    logic fraction;
+    logic signed [RoundWidth-1:0] up;
+    down = value[ScoreWidth-1:ScoreFracBits];
+    fraction = value[ScoreFracBits-1:0] != '0;
+    up = RoundWidth'(down) + RoundWidth'(fraction);
+    bounds.live = 1'b1;
     bounds.poison = 1'b0;
-    if (field >= FieldSaturate) begin
-      bounds.ceiling = score[31] ? CeilingMin : CeilingMax;
-      bounds.floor   = score[31] ? FloorMin : FloorMax;
-    end else begin
-      if (up > WideBits'(CeilingMax)) bounds.ceiling = CeilingMax;
-      else if (up < WideBits'(CeilingMin)) bounds.ceiling = CeilingMin;
-      else bounds.ceiling = runmax_t'(up);
-      bounds.floor = down;
-    end
+    bounds.floor = down;
+    if (up > RoundWidth'(CeilingMax)) bounds.ceiling = CeilingMax;
+    else if (up < RoundWidth'(CeilingMin)) bounds.ceiling = CeilingMin;
+    else bounds.ceiling = runmax_t'(up);
     return bounds;
   endfunction
 

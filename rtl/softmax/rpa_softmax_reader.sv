@@ -53,7 +53,7 @@ module rpa_softmax_reader
   localparam row_t LastToken = row_t'(PageTokens - 1);
   localparam int unsigned RiseWidth = RunMaxWidth + 1;
   localparam int unsigned DepthWidth = FloorWidth + 1;
-  localparam int unsigned NexpCutoff = 1 << ProbExpWidth;
+  localparam int unsigned NexpCutoff = (1 << ProbExpWidth) - 1;
 
   typedef logic signed [RiseWidth-1:0] rise_t;
   typedef logic signed [DepthWidth-1:0] depth_t;

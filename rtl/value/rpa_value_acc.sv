@@ -228,9 +228,12 @@ module rpa_value_acc
   // FORMAT FLAG COPIES
   // Each element of the front end and each pair of rounding lanes has its own
   // copy of the format flag, loaded like the flag itself, because one register
-  // buffered to every load costs over a nanosecond. The blocks carry keep
+  // buffered to every load costs over a nanosecond. The significand select of
+  // the lane products takes a second copy per element, which keeps the buffer
+  // tree of the other loads off the product adders. The blocks carry keep
   // because yosys merges flip-flops that share a D input.
   logic [PageTokens-1:0][Pairs-1:0] front_bf16;
+  logic [PageTokens-1:0][Pairs-1:0] mantissa_bf16;
   logic [Pairs-1:0] round_bf16;
   logic job_bf16;
 
@@ -240,6 +243,9 @@ module rpa_value_acc
     for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
       (* keep *)
       always_ff @(posedge clk) front_bf16[token][pair] <= job_bf16;
+
+      (* keep *)
+      always_ff @(posedge clk) mantissa_bf16[token][pair] <= job_bf16;
     end
   end
 
@@ -254,6 +260,7 @@ module rpa_value_acc
   ) u_front (
       .clk          (clk),
       .bf16         (front_bf16),
+      .mantissa_bf16(mantissa_bf16),
       .values       (value_stage.rdata),
       .probs        (head_probs),
       .product      (product),
@@ -266,8 +273,8 @@ module rpa_value_acc
   );
 
   // PACK LIMITS
-  // A partial is its magnitude times 2^K, with K the group key less 294 for FP8
-  // and less 414 for BF16. The limit K + 163 is the left shift that puts 2^-149
+  // A partial is its magnitude times 2^K, with K the group key less 296 for FP8
+  // and less 416 for BF16. The limit K + 165 is the left shift that puts 2^-149
   // on the kept LSB. It is taken from the registered group reference, which at
   // BF16 is four more in a low-byte lane, so that lane subtracts four more.
   localparam int unsigned Fp8LimitBias = 131;

@@ -29,6 +29,7 @@ module rpa_value_acc_chk
     input logic                  tile_wbuf,
     input head_t  [         1:0] tile_whead,
     input row_t   [         1:0] tile_wtoken,
+    input prob_t  [         1:0] tile_wprob,
 
     // V PAGES AND STAGING
     input logic                       page_valid,
@@ -147,6 +148,14 @@ module rpa_value_acc_chk
                     && (tile_wtoken[0][RowWidth-1:1] == tile_wtoken[1][RowWidth-1:1])
                     && (tile_wtoken[0][0] != tile_wtoken[1][0])));
 
+  // The tile keeps no leading significand bit and restores it from the zero bit.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_write_lane
+    live_prob_normalized :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tile_we[lane] && tile_wprob[lane].attended && !tile_wprob[lane].zero
+            |-> tile_wprob[lane].sig[ProbSigWidth-1]);
+  end
+
   // From hand-over until it is taken, a tile's buffer belongs to the accumulator.
   presented_buffer_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -264,6 +273,7 @@ bind rpa_value_acc rpa_value_acc_chk #(
     .tile_wbuf    (prob_tiles.wbuf),
     .tile_whead   (prob_tiles.whead),
     .tile_wtoken  (prob_tiles.wtoken),
+    .tile_wprob   (prob_tiles.wprob),
     .page_valid   (value_pages.valid),
     .page_ready   (value_pages.ready),
     .page_mark    (value_pages.mark),

@@ -7,7 +7,7 @@ module rpa_value_align
     localparam int unsigned KeyWidth = 9,
     localparam int unsigned ReferenceWidth = KeyWidth + 1,
     localparam int unsigned DistanceWidth = 6,
-    localparam int unsigned WindowWidth = ProductWidth + 8,  // (M << 4) of a 30-bit lane product
+    localparam int unsigned WindowWidth = ProductWidth + 8,  // P * M of BF16 and F = 4 below it
     localparam int unsigned SumWidth = WindowWidth + 5,
     localparam int unsigned Sides = 2  // low and high byte of the pair
 ) (
@@ -27,7 +27,7 @@ module rpa_value_align
   localparam int unsigned TokensPerCopy = PageTokens / ReferenceCopies;
 
   // ALIGNMENT
-  // A distance past the 34-bit window saturates, and the shifter then returns zero.
+  // A distance past the 36-bit window saturates, and the shifter then returns zero.
   // A key above the group reference belongs to a lane that is not present. The two
   // halves of a BF16 element are aligned apart, and no carry passes between them.
   logic [Sides-1:0][PageTokens-1:0][DistanceWidth-1:0] distance;
@@ -48,9 +48,9 @@ module rpa_value_align
   end
 
   // SIGNED ROWS
-  // A negative lane enters as its one's complement with bit 34 cleared, and its +1
-  // is counted into the last row. Bit 34 set for positive lanes and one constant at
-  // bit 38 together stand for the sign extension of all sixteen rows.
+  // A negative lane enters as its one's complement with bit 36 cleared, and its +1
+  // is counted into the last row. Bit 36 set for positive lanes and one constant at
+  // bit 40 together stand for the sign extension of all sixteen rows.
   for (genvar side = 0; side < Sides; side++) begin : g_side_sum
     logic [Rows-1:0][SumWidth-1:0] rows;
     logic [CountWidth-1:0] count;

@@ -13,6 +13,7 @@ module rpa_value_front
 ) (
     input logic clk,
     input logic [PageTokens-1:0][Pairs-1:0] bf16,  // one copy per element
+    input logic [PageTokens-1:0][Pairs-1:0] mantissa_bf16,  // own copies for the significand select
 
     // STRIP AND HEAD, CAPTURED AT THE END OF THE READ CYCLE
     input logic  [PageTokens*ChunkWidth-1:0] values,
@@ -34,15 +35,13 @@ module rpa_value_front
   localparam int unsigned LowByteShift = 4;  // a BF16 low-byte lane sits 4 bits below its pair
 
   // OPERAND REGISTERS
-  // The live flag of each token is formed ahead of the register, which keeps the
-  // zero test of the significand off the path into the lane products.
   logic [PageTokens-1:0][ChunkWidth-1:0] value_q;
   prob_t [PageTokens-1:0] prob_q;
   logic [PageTokens-1:0] live_d;
   logic [PageTokens-1:0] live;
 
   for (genvar token = 0; token < PageTokens; token++) begin : g_live
-    assign live_d[token] = probs[token].attended && !probs[token].zero && (probs[token].sig != '0);
+    assign live_d[token] = probs[token].attended && !probs[token].zero;
   end
 
   always_ff @(posedge clk) begin
@@ -53,33 +52,19 @@ module rpa_value_front
 
   // TOKENS
   logic [PageTokens-1:0] attended;
-  logic [PageTokens-1:0] prob_zero;
-  logic [PageTokens-1:0] sig_zero;
   logic [PageTokens-1:0][FieldWidth-1:0] nexp_inverse;
   logic [PageTokens-1:0][MultipleWidth-1:0] multiple1;
   logic [PageTokens-1:0][MultipleWidth-1:0] multiple2;
   logic [PageTokens-1:0][MultipleWidth-1:0] multiple3;
 
+  // The triple takes a full-width adder rather than a ripple, because the lane
+  // product ripple follows it in the same cycle.
   for (genvar token = 0; token < PageTokens; token++) begin : g_token
-    logic [MultipleWidth-1:0] triple;
-
     assign attended[token] = prob_q[token].attended;
-    assign prob_zero[token] = prob_q[token].zero;
-    assign sig_zero[token] = (prob_q[token].sig == '0);
     assign nexp_inverse[token] = ~prob_q[token].nexp;
     assign multiple1[token] = MultipleWidth'(prob_q[token].sig);
     assign multiple2[token] = {1'b0, prob_q[token].sig, 1'b0};
-
-    rpa_value_ripple #(
-        .Width(MultipleWidth - 1)
-    ) u_triple (
-        .a       ({1'b0, prob_q[token].sig}),
-        .b       ({prob_q[token].sig, 1'b0}),
-        .carry_in(1'b0),
-        .sum     (triple)
-    );
-
-    assign multiple3[token] = triple;
+    assign multiple3[token] = MultipleWidth'(prob_q[token].sig) + {1'b0, prob_q[token].sig, 1'b0};
   end
 
   // ELEMENT DECODE
@@ -106,16 +91,19 @@ module rpa_value_front
           logic [7:0] byte_bits;
           lane = 2 * pair + high;
           byte_bits = element[8*high+:8];
+          if (mantissa_bf16[token][pair]) begin
+            mantissa[token][lane] = (high == 1) ? {exponent != '0, fraction[6:4]} : fraction[3:0];
+          end else begin
+            mantissa[token][lane] = {byte_bits[6:3] != '0, byte_bits[2:0]};
+          end
           if (bf16[token][pair]) begin
             field[token][lane] = (exponent == '0) ? 8'd1 : exponent;
-            mantissa[token][lane] = (high == 1) ? {exponent != '0, fraction[6:4]} : fraction[3:0];
             value_sign[token][lane] = element[15];
             value_nan[token][lane] = (exponent == '1) && (fraction != '0);
             value_inf[token][lane] = (exponent == '1) && (fraction == '0);
             value_nonzero[token][lane] = (element[14:0] != '0);
           end else begin
             field[token][lane] = (byte_bits[6:3] == '0) ? 8'd1 : 8'(byte_bits[6:3]);
-            mantissa[token][lane] = {byte_bits[6:3] != '0, byte_bits[2:0]};
             value_sign[token][lane] = byte_bits[7];
             value_nan[token][lane] = (byte_bits[6:0] == '1);
             value_inf[token][lane] = 1'b0;
@@ -176,7 +164,7 @@ module rpa_value_front
   for (genvar token = 0; token < PageTokens; token++) begin : g_product_token
     for (genvar lane = 0; lane < Bytes; lane++) begin : g_product_lane
       logic [1:0][MultipleWidth-1:0] row;
-      // The product is below 15 * 2^22, so the carry out of the sum is always clear.
+      // The product is below 15 * 2^24, so the carry out of the sum is always clear.
       /* verilator lint_off UNUSEDSIGNAL */
       logic [ProductWidth:0] total;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -205,8 +193,7 @@ module rpa_value_front
 
   // SPECIAL VALUES
   // An attended token takes part even when its probability underflowed: a NaN value
-  // gives NaN and an infinite value an infinity of its sign. A probability with a zero
-  // significand that is not marked zero follows the product rule, so infinity gives NaN.
+  // gives NaN and an infinite value an infinity of its sign.
   logic [Bytes-1:0] nan_d;
   logic [Bytes-1:0] pos_inf_d;
   logic [Bytes-1:0] neg_inf_d;
@@ -218,10 +205,8 @@ module rpa_value_front
     for (int lane = 0; lane < Bytes; lane++) begin
       for (int token = 0; token < PageTokens; token++) begin
         logic infinite;
-        infinite = attended[token] && value_inf[token][lane]
-            && (prob_zero[token] || !sig_zero[token]);
-        nan_d[lane] = nan_d[lane] || (attended[token] && (value_nan[token][lane]
-            || (value_inf[token][lane] && !prob_zero[token] && sig_zero[token])));
+        infinite = attended[token] && value_inf[token][lane];
+        nan_d[lane] = nan_d[lane] || (attended[token] && value_nan[token][lane]);
         pos_inf_d[lane] = pos_inf_d[lane] || (infinite && !value_sign[token][lane]);
         neg_inf_d[lane] = neg_inf_d[lane] || (infinite && value_sign[token][lane]);
       end

@@ -2,7 +2,7 @@
 module rpa_value_pack
   import rpa_pkg::*;
 #(
-    parameter  int unsigned MagWidth   = 38,
+    parameter  int unsigned MagWidth   = ProbSigWidth + 16,
     parameter  int unsigned ExpWidth   = 12,
     localparam int unsigned CountWidth = $clog2(MagWidth + 1)
 ) (

@@ -2,8 +2,8 @@
 module rpa_value_round
   import rpa_pkg::*;
 #(
-    parameter  bit          Merge    = 1'b0,  // BF16 sums the tree of the pair's high byte in
-    localparam int unsigned SumWidth = 39,
+    parameter bit Merge = 1'b0,  // BF16 sums the tree of the pair's high byte in
+    localparam int unsigned SumWidth = ProbSigWidth + 17,
     localparam int unsigned ExpWidth = 11
 ) (
     input logic clk,

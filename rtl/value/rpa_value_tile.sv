@@ -6,8 +6,9 @@ module rpa_value_tile
     localparam int unsigned Depth = 16,  // two buffers of eight heads
     localparam int unsigned TileAddrWidth = $clog2(Depth),
     localparam int unsigned MacroSelWidth = $clog2(Macros),
-    localparam int unsigned ProbWidth = $bits(prob_t),
-    localparam int unsigned WordWidth = 2 * ProbWidth,
+    localparam int unsigned FractionWidth = ProbSigWidth - 1,
+    localparam int unsigned StoredWidth = 1 + ProbExpWidth + FractionWidth,
+    localparam int unsigned WordWidth = 2 * StoredWidth,
     localparam int unsigned WriteLanes = 2
 ) (
     input logic clk,
@@ -32,12 +33,42 @@ module rpa_value_tile
   // and 2i + 1 of one head share a word, so either pair of softmax writes takes one
   // write per macro. A read of head h returns token t at position (t + 2 h) mod 16.
 
+  // STORED FORM
+  // A word half keeps a probability in 32 bits. The leading significand bit is left
+  // out, because it is set exactly when the probability is not zero. A zero or a
+  // token that is not attended carries no exponent, so its exponent field holds the
+  // attended bit instead.
+  typedef struct packed {
+    logic                     zero;
+    logic [ProbExpWidth-1:0]  nexp;
+    logic [FractionWidth-1:0] fraction;
+  } stored_t;
+
+  function automatic stored_t store(input prob_t prob);
+    stored_t stored;
+    stored.zero = prob.zero || !prob.attended;
+    stored.nexp = stored.zero ? ProbExpWidth'(prob.attended) : prob.nexp;
+    stored.fraction = stored.zero ? '0 : prob.sig[FractionWidth-1:0];
+    return stored;
+  endfunction
+
+  function automatic prob_t restore(input stored_t stored);
+    prob_t prob;
+    prob.attended = !stored.zero || stored.nexp[0];
+    prob.zero = stored.zero;
+    prob.nexp = stored.zero ? '0 : stored.nexp;
+    prob.sig = {!stored.zero, stored.fraction};
+    return prob;
+  endfunction
+
   logic [WriteLanes-1:0][MacroSelWidth-1:0] target;
+  stored_t [WriteLanes-1:0] wstored;
   logic [Macros-1:0][WordWidth-1:0] macro_rdata;
   row_t rotate_q;
 
   for (genvar lane = 0; lane < WriteLanes; lane++) begin : g_target
-    assign target[lane] = wtoken[lane][RowWidth-1:1] + MacroSelWidth'(whead[lane]);
+    assign target[lane]  = wtoken[lane][RowWidth-1:1] + MacroSelWidth'(whead[lane]);
+    assign wstored[lane] = store(wprob[lane]);
   end
 
   // MACROS
@@ -61,8 +92,8 @@ module rpa_value_tile
 
       assign from_first = hit[0] && (wtoken[0][0] == 1'(half));
       assign from_second = hit[1] && (wtoken[1][0] == 1'(half));
-      assign macro_wdata[half*ProbWidth+:ProbWidth] = from_first ? wprob[0] : wprob[1];
-      assign macro_wmask[half*ProbWidth+:ProbWidth] = {ProbWidth{from_first || from_second}};
+      assign macro_wdata[half*StoredWidth+:StoredWidth] = from_first ? wstored[0] : wstored[1];
+      assign macro_wmask[half*StoredWidth+:StoredWidth] = {StoredWidth{from_first || from_second}};
     end
 
     rpa_ram_1r1w #(
@@ -86,10 +117,10 @@ module rpa_value_tile
   end
 
   // ROTATION
-  prob_t [RowWidth:0][PageTokens-1:0] level;
+  stored_t [RowWidth:0][PageTokens-1:0] level;
 
   for (genvar position = 0; position < PageTokens; position++) begin : g_unpack
-    assign level[0][position] = macro_rdata[position/2][(position%2)*ProbWidth+:ProbWidth];
+    assign level[0][position] = macro_rdata[position/2][(position%2)*StoredWidth+:StoredWidth];
   end
 
   for (genvar step = 0; step < RowWidth; step++) begin : g_rotate
@@ -99,6 +130,8 @@ module rpa_value_tile
     end
   end
 
-  assign rprobs = level[RowWidth];
+  for (genvar position = 0; position < PageTokens; position++) begin : g_restore
+    assign rprobs[position] = restore(level[RowWidth][position]);
+  end
 
 endmodule

@@ -1,6 +1,4 @@
-#include <cmath>
 #include <cstdint>
-#include <cstring>
 
 #include "rpa_model.h"
 #include "svdpi.h"
@@ -15,14 +13,4 @@ extern "C" unsigned int score_ref_decode(unsigned int element, unsigned int fmt)
   bits |= value.nan ? 1u << 30 : 0u;
   bits |= value.sign ? 1u << 31 : 0u;
   return bits;
-}
-
-// Job constant of any power-of-two head dimension. The model covers d = 64 and
-// 128, and a reduced score array also takes d = 32 and 16.
-extern "C" unsigned int score_ref_constant(unsigned int k_scale, unsigned int head_dim) {
-  if (head_dim == 64 || head_dim == 128) return rpa::score_constant(k_scale, head_dim);
-  const float constant = static_cast<float>(M_LOG2E / std::sqrt(static_cast<double>(head_dim)));
-  uint32_t bits;
-  std::memcpy(&bits, &constant, sizeof bits);
-  return rpa::fp32_mul(k_scale, bits);
 }

@@ -4,16 +4,13 @@ module tb_score #(
   import rpa_pkg::*;
 
   // REFERENCE MODEL
-  import "DPI-C" function int unsigned score_ref_constant(
-    input int unsigned k_scale,
-    input int unsigned head_dim
-  );
-  import "DPI-C" function int unsigned rpa_dpi_score(
+  import "DPI-C" function void rpa_dpi_score(
     input bit [2047:0] query,
     input bit [2047:0] key,
     input int unsigned fmt,
     input int unsigned head_dim,
-    input int unsigned constant
+    input int unsigned k_scale,
+    output bit [42:0] score
   );
   import "DPI-C" function int unsigned score_ref_decode(
     input int unsigned element,
@@ -38,6 +35,10 @@ module tb_score #(
   localparam int unsigned KeyBits = Lanes * 8;
   localparam int unsigned RingRowBytes = KeyBits / 8;
   localparam int unsigned RingBurstBytes = BurstBytes * Lanes / NumLanes;
+  localparam int unsigned ScoreBits = $bits(score_t);
+  localparam int unsigned NumOutcomes = 7;
+
+  typedef bit [ScoreBits-1:0] score_bits_t;
 
   typedef enum int unsigned {
     VALUES_NORMAL,
@@ -61,8 +62,8 @@ module tb_score #(
     row_t  row_last;
     bit    pair;
     bit    last;
-    bit [31:0] score0;
-    bit [31:0] score1;
+    score_bits_t score0;
+    score_bits_t score1;
   } transfer_t;
 
   class score_job;
@@ -75,7 +76,6 @@ module tb_score #(
     int unsigned passes;  // head passes per page
     int unsigned reads;  // staging reads per token row and pass
     bit [31:0] k_scale;
-    bit [31:0] constant;
     values_e values;
     ending_e ending;
     int unsigned pages;  // pages sent ahead of the K marker
@@ -283,7 +283,6 @@ module tb_score #(
     job.passes = (fmt == FMT_FP8 && !dim128) ? (heads + 1) / 2 : heads;
     job.reads = (fmt == FMT_BF16 && dim128) ? 2 : 1;
     job.k_scale = random_k_scale();
-    job.constant = score_ref_constant(job.k_scale, job.dim);
     case ($urandom_range(
         11, 0
     ))
@@ -426,7 +425,6 @@ module tb_score #(
     score_job job;
     job = make_job(index, FMT_FP8, dim128, 8);
     job.k_scale = 32'h3F80_0000;
-    job.constant = score_ref_constant(job.k_scale, job.dim);
     job.values = VALUES_NORMAL;
     job.ending = ENDING_NORMAL;
     job.input_idle = 0;
@@ -464,11 +462,243 @@ module tb_score #(
     return job;
   endfunction
 
+  // DIRECTED JOBS
+  // Each directed job scores one full page for two heads, so that FP8 with
+  // the short head dimension also checks score1.
+  typedef enum int unsigned {
+    DIRECTED_SCALE,    // special sums against one K_SCALE
+    DIRECTED_RANGE,    // scores sweep across both saturation limits
+    DIRECTED_DOMINANT  // one product 2^8 to 2^20 times the others
+  } directed_e;
+
+  localparam int unsigned DirectedHeads = 2;
+
+  function automatic bit [15:0] bf16_code(input bit sign, input int exponent);
+    return {sign, 8'(exponent + 127), 7'($urandom)};
+  endfunction
+
+  // FP8 field 0 is given a nonzero fraction, and field 15 no all-ones fraction.
+  function automatic bit [7:0] fp8_code(input bit sign, input int exponent);
+    int field;
+    bit [2:0] frac;
+    field = exponent + 7;
+    frac  = 3'($urandom_range((field == 15) ? 6 : 7, (field == 0) ? 1 : 0));
+    return {sign, 4'(field), frac};
+  endfunction
+
+  function automatic bit [15:0] key_code(input fmt_e fmt, input bit sign, input int exponent);
+    return (fmt == FMT_BF16) ? bf16_code(sign, exponent) : {8'h00, fp8_code(sign, exponent)};
+  endfunction
+
+  function automatic bit [15:0] key_zero(input fmt_e fmt, input bit sign);
+    return (fmt == FMT_BF16) ? {sign, 15'h0000} : {8'h00, sign, 7'h00};
+  endfunction
+
+  function automatic bit [15:0] key_nan(input fmt_e fmt, input bit sign);
+    return (fmt == FMT_BF16) ? {sign, 15'h7FC1} : {8'h00, sign, 7'h7F};
+  endfunction
+
+  function automatic int small_exponent();
+    return int'($urandom_range(4, 0)) - 2;
+  endfunction
+
+  function automatic void set_key(input score_job job, input int unsigned token,
+                                  input int unsigned lane, input bit [15:0] elem);
+    int unsigned base;
+    base = token * RowBytes;
+    if (job.fmt == FMT_BF16) begin
+      job.rows[base+2*lane]   = elem[7:0];
+      job.rows[base+2*lane+1] = elem[15:8];
+    end else begin
+      job.rows[base+lane] = elem[7:0];
+    end
+  endfunction
+
+  function automatic bit [15:0] get_key(input score_job job, input int unsigned token,
+                                        input int unsigned lane);
+    int unsigned base;
+    base = token * RowBytes;
+    if (job.fmt == FMT_BF16) return {job.rows[base+2*lane+1], job.rows[base+2*lane]};
+    return {8'h00, job.rows[base+lane]};
+  endfunction
+
+  // Head 0 holds equal neighbour pairs, so that a key row of opposite pairs
+  // cancels exactly. Head 1 has plus infinity in lane 0.
+  function automatic void fill_scale_case(input score_job job);
+    for (int j = 0; j < int'(job.dim); j += 2) begin
+      job.query[j]   = bf16_code(1'($urandom), small_exponent());
+      job.query[j+1] = job.query[j];
+    end
+    for (int j = 0; j < int'(job.dim); j++) begin
+      job.query[job.dim+j] = bf16_code(1'($urandom), small_exponent());
+    end
+    job.query[job.dim] = 16'h7F80;
+
+    for (int token = 0; token < int'(PageTokens); token++) begin
+      for (int j = 0; j < int'(job.dim); j++) begin
+        set_key(job, token, j, key_code(job.fmt, 1'($urandom), small_exponent()));
+      end
+    end
+
+    // Zero row, and one negative lane alone
+    for (int j = 0; j < int'(job.dim); j++) begin
+      set_key(job, 8, j, key_zero(job.fmt, 1'($urandom)));
+      set_key(job, 9, j, key_zero(job.fmt, 1'b0));
+      set_key(job, 14, j, key_zero(job.fmt, 1'b0));
+    end
+    set_key(job, 9, 0, key_code(job.fmt, 1'b1, small_exponent()));
+
+    // NaN lanes, and infinities of both signs
+    set_key(job, 10, 1, key_nan(job.fmt, 1'b0));
+    if (job.fmt == FMT_BF16) begin
+      set_key(job, 11, 2, 16'h7F80);
+      set_key(job, 11, 3, 16'hFF80);
+      set_key(job, 12, 2, 16'hFF80);
+    end else begin
+      set_key(job, 11, 1, key_nan(job.fmt, 1'b1));
+      set_key(job, 12, 0, key_zero(job.fmt, 1'b0));
+    end
+
+    // Exact cancellation of nonzero lanes
+    for (int j = 0; j < int'(job.dim); j += 2) begin
+      set_key(job, 13, j + 1, get_key(job, 13, j) ^ ((job.fmt == FMT_BF16) ? 16'h8000 : 16'h0080));
+    end
+
+    // Smallest key alone, and the largest key in lane 0
+    set_key(job, 14, 0, 16'h0001);
+    set_key(
+        job, 15, 0,
+        (job.fmt == FMT_BF16) ? {1'($urandom), 8'hFE, 7'($urandom)} : {8'h00, 1'($urandom), 7'h7E});
+  endfunction
+
+  // The product of lane 0 grows by one octave a token and crosses 2^16 near
+  // token 8, with opposite signs for the two heads. The other lanes add
+  // products about 2^-10 of it.
+  function automatic void fill_range_case(input score_job job);
+    int query_exp;
+    query_exp = 15 + $clog2(job.dim) / 2;
+    for (int head = 0; head < int'(DirectedHeads); head++) begin
+      for (int j = 0; j < int'(job.dim); j++) begin
+        job.query[head*job.dim+j] = bf16_code(1'($urandom), query_exp - 12 + small_exponent());
+      end
+      job.query[head*job.dim] = bf16_code(1'(head), query_exp);
+    end
+    for (int token = 0; token < int'(PageTokens); token++) begin
+      for (int j = 0; j < int'(job.dim); j++) begin
+        set_key(job, token, j, key_code(job.fmt, 1'($urandom), small_exponent() - 5));
+      end
+      set_key(job, token, 0, key_code(job.fmt, 1'b0, token - 7));
+    end
+  endfunction
+
+  // Lane 0 is 2^12 in the query and 2^-4 to 2^8 in the key, against products
+  // near 1 in every other lane. The last tokens repeat random ratios with the
+  // other lanes all of the opposite sign.
+  function automatic void fill_dominant_case(input score_job job);
+    for (int head = 0; head < int'(DirectedHeads); head++) begin
+      for (int j = 0; j < int'(job.dim); j++) begin
+        job.query[head*job.dim+j] = bf16_code(1'($urandom), int'($urandom_range(1, 0)) - 1);
+      end
+      job.query[head*job.dim] = bf16_code(1'($urandom), 12);
+    end
+    for (int token = 0; token < int'(PageTokens); token++) begin
+      bit lead_sign;
+      int lead_exp;
+      lead_sign = 1'($urandom);
+      lead_exp  = (token <= 12) ? token - 4 : int'($urandom_range(8, 0)) - 4;
+      for (int j = 1; j < int'(job.dim); j++) begin
+        set_key(job, token, j, key_code(
+                job.fmt, (token > 12) ? !lead_sign : 1'($urandom), int'($urandom_range(1, 0)) - 1));
+      end
+      set_key(job, token, 0, key_code(job.fmt, lead_sign, lead_exp));
+    end
+  endfunction
+
+  function automatic score_job make_directed_job(input int unsigned index, input fmt_e fmt,
+                                                 input bit dim128, input directed_e kind,
+                                                 input bit [31:0] k_scale);
+    score_job job;
+    job = make_job(index, fmt, dim128, DirectedHeads);
+    job.k_scale = k_scale;
+    job.values = VALUES_NORMAL;
+    job.ending = ENDING_NORMAL;
+    job.pages = 1;
+    job.query_beats = DirectedHeads * job.dim / 16;
+    job.early_query_mark = 1'b0;
+    job.query = new[DirectedHeads * job.dim];
+    job.rows = new[PageBytes];
+    job.first = new[1];
+    job.last = new[1];
+    job.first[0] = '0;
+    job.last[0] = '1;
+    case (kind)
+      DIRECTED_SCALE: fill_scale_case(job);
+      DIRECTED_RANGE: fill_range_case(job);
+      default: fill_dominant_case(job);
+    endcase
+    return job;
+  endfunction
+
+  function automatic bit [31:0] normal_k_scale(input bit sign);
+    return {sign, 8'($urandom_range(134, 118)), 23'($urandom)};
+  endfunction
+
+  // K_SCALE zero, subnormal, normal from the least to the largest, infinite and NaN
+  function automatic void add_directed_jobs(input fmt_e fmt, input bit dim128,
+                                            ref int unsigned index, ref score_job jobs[$]);
+    bit [31:0] k_scales[$];
+    k_scales = '{
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h0000_0001,
+        32'h007F_FFFF,
+        {9'h100, 23'($urandom_range(8388606, 2))},
+        32'h0080_0000,
+        32'h7F7F_FFFF,
+        32'hFF7F_FFFF,
+        normal_k_scale(1'b0),
+        normal_k_scale(1'b1),
+        32'h7F80_0000,
+        32'hFF80_0000,
+        32'h7FC0_0000,
+        32'hFF80_0001
+    };
+    foreach (k_scales[i]) begin
+      jobs.push_back(make_directed_job(index, fmt, dim128, DIRECTED_SCALE, k_scales[i]));
+      index++;
+    end
+
+    // Plus and minus one, then random normal values of both signs
+    for (int variant = 0; variant < 4; variant++) begin
+      bit sign;
+      sign = variant[0];
+      jobs.push_back(make_directed_job(
+                     index,
+                     fmt,
+                     dim128,
+                     DIRECTED_RANGE,
+                     (variant < 2) ? {sign, 31'h3F80_0000} : normal_k_scale(
+                         sign)
+                     ));
+      index++;
+      jobs.push_back(make_directed_job(
+                     index,
+                     fmt,
+                     dim128,
+                     DIRECTED_DOMINANT,
+                     (variant < 2) ? {sign, 31'h3F80_0000} : normal_k_scale(
+                         sign)
+                     ));
+      index++;
+    end
+  endfunction
+
   // EXPECTED SCORES
-  function automatic bit [31:0] expected_score(input score_job job, input int unsigned page,
-                                               input int unsigned token, input int unsigned head);
+  function automatic score_bits_t expected_score(input score_job job, input int unsigned page,
+                                                 input int unsigned token, input int unsigned head);
     bit [VectorBits-1:0] query_vec;
     bit [VectorBits-1:0] key_vec;
+    bit [42:0] score;
     int unsigned row_len;
     query_vec = '0;
     key_vec   = '0;
@@ -478,7 +708,8 @@ module tb_score #(
     for (int b = 0; b < int'(row_len); b++) begin
       key_vec[8*b+:8] = job.rows[page*PageBytes+token*RowBytes+b];
     end
-    return rpa_dpi_score(query_vec, key_vec, (job.fmt == FMT_BF16) ? 1 : 0, job.dim, job.constant);
+    rpa_dpi_score(query_vec, key_vec, (job.fmt == FMT_BF16) ? 1 : 0, job.dim, job.k_scale, score);
+    return score;
   endfunction
 
   // Scores leave in page, head, token order, attended rows only.
@@ -645,11 +876,41 @@ module tb_score #(
     join
   endtask
 
+  // SCORE OUTCOMES
+  typedef enum int unsigned {
+    OUTCOME_POISON,
+    OUTCOME_NEG_INF,
+    OUTCOME_TOP,     // 2^16 - 2^-24
+    OUTCOME_BOTTOM,  // -2^16
+    OUTCOME_ZERO,
+    OUTCOME_LEAST,   // -2^-24
+    OUTCOME_FINITE
+  } outcome_e;
+
+  function automatic outcome_e outcome(input score_bits_t bits);
+    score_t score;
+    score = score_t'(bits);
+    if (score.poison) return OUTCOME_POISON;
+    if (score.neg_inf) return OUTCOME_NEG_INF;
+    if (score.value == {1'b0, {(ScoreWidth - 1) {1'b1}}}) return OUTCOME_TOP;
+    if (score.value == {1'b1, {(ScoreWidth - 1) {1'b0}}}) return OUTCOME_BOTTOM;
+    if (score.value == '0) return OUTCOME_ZERO;
+    if (score.value == '1) return OUTCOME_LEAST;
+    return OUTCOME_FINITE;
+  endfunction
+
+  function automatic void report_outcomes(input longint unsigned counts[NumOutcomes]);
+    $display(
+        "  poison %0d, minus infinity %0d, top %0d, bottom %0d, zero %0d, -2^-24 %0d, other %0d",
+        counts[OUTCOME_POISON], counts[OUTCOME_NEG_INF], counts[OUTCOME_TOP],
+        counts[OUTCOME_BOTTOM], counts[OUTCOME_ZERO], counts[OUTCOME_LEAST],
+        counts[OUTCOME_FINITE]);
+  endfunction
+
   // SCORE CHECKER
   longint unsigned transfers_checked;
   longint unsigned scores_checked;
-  longint unsigned special_checked;
-  longint unsigned tiny_checked;  // zero or subnormal scores
+  longint unsigned outcomes_checked[NumOutcomes];
   real job_busy[$];
   real job_page_cycles[$];  // steady-state cycles between page ends
 
@@ -706,8 +967,8 @@ module tb_score #(
             item = expected[index];
             transfers_checked++;
             scores_checked += item.pair ? 2 : 1;
-            if ((item.score0[30:23] == 8'hFF) && (item.score0 != Fp32NegInf)) special_checked++;
-            if (item.score0[30:23] == 8'h00) tiny_checked++;
+            outcomes_checked[outcome(item.score0)]++;
+            if (item.pair) outcomes_checked[outcome(item.score1)]++;
             if ((scores.head != item.head) || (scores.token != item.token)
                 || (scores.pair != item.pair) || (scores.last != item.last)
                 || (scores.row_first != item.row_first) || (scores.row_last != item.row_last)) begin
@@ -729,9 +990,9 @@ module tb_score #(
                    item.last
                    ));
             end
-            if (scores.score0 != item.score0) begin
+            if (scores.score0 !== item.score0) begin
               fail($sformatf(
-                   "job %0d transfer %0d (token %0d head %0d): score %08h, expected %08h",
+                   "job %0d transfer %0d (token %0d head %0d): score %011h, expected %011h",
                    job.index,
                    index,
                    item.token,
@@ -740,9 +1001,9 @@ module tb_score #(
                    item.score0
                    ));
             end
-            if (item.pair && (scores.score1 != item.score1)) begin
+            if (item.pair && (scores.score1 !== item.score1)) begin
               fail($sformatf(
-                   "job %0d transfer %0d (token %0d head %0d): score %08h, expected %08h",
+                   "job %0d transfer %0d (token %0d head %0d): score %011h, expected %011h",
                    job.index,
                    index,
                    item.token,
@@ -881,6 +1142,8 @@ module tb_score #(
     score_job jobs[$];
     score_job tail[$];
     int unsigned index;
+    longint unsigned directed_scores;
+    longint unsigned directed_outcomes[NumOutcomes];
 
     errors = 0;
     reported = 0;
@@ -888,8 +1151,7 @@ module tb_score #(
     pages_presented = 0;
     transfers_checked = 0;
     scores_checked = 0;
-    special_checked = 0;
-    tiny_checked = 0;
+    foreach (outcomes_checked[i]) outcomes_checked[i] = 0;
     compute_job.active = 1'b0;
     compute_job.tag = '0;
     compute_job.desc = '0;
@@ -924,9 +1186,33 @@ module tb_score #(
       drive_inputs(jobs);
       check_jobs(jobs);
     join
-    $display("random jobs: %0d, transfers %0d, scores %0d (NaN or infinite %0d, %s %0d)",
-             jobs.size(), transfers_checked, scores_checked, special_checked, "zero or subnormal",
-             tiny_checked);
+    $display("random jobs: %0d, transfers %0d, scores %0d", jobs.size(), transfers_checked,
+             scores_checked);
+    report_outcomes(outcomes_checked);
+
+    // Directed jobs in both formats and at both head dimensions. Every outcome
+    // class must be reached, or the stimulus has lost its aim.
+    jobs.delete();
+    for (int combo = 0; combo < 4; combo++) begin
+      add_directed_jobs((combo[1] ? FMT_BF16 : FMT_FP8), combo[0], index, jobs);
+    end
+    directed_scores = scores_checked;
+    foreach (directed_outcomes[i]) directed_outcomes[i] = outcomes_checked[i];
+    fork
+      drive_inputs(jobs);
+      check_jobs(jobs);
+    join
+    directed_scores = scores_checked - directed_scores;
+    foreach (directed_outcomes[i])
+    directed_outcomes[i] = outcomes_checked[i] - directed_outcomes[i];
+    $display("directed jobs: %0d, scores %0d", jobs.size(), directed_scores);
+    report_outcomes(directed_outcomes);
+    foreach (directed_outcomes[i]) begin
+      outcome_e kind;
+      kind = outcome_e'(i);
+      if (directed_outcomes[i] == 0)
+        fail($sformatf("directed jobs reached no %s score", kind.name()));
+    end
 
     // Reset in the middle of a job, then a clean job must follow
     tail.delete();

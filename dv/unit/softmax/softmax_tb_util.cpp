@@ -1,14 +1,14 @@
+#include <algorithm>
+#include <cmath>
 #include <cstdint>
-#include <cstring>
 
 #include "rpa_model.h"
 
-// Nearest FP32 of a double, for building score patterns.
-extern "C" uint32_t softmax_tb_fp32(double value) {
-  const float narrowed = static_cast<float>(value);
-  uint32_t bits;
-  std::memcpy(&bits, &narrowed, sizeof bits);
-  return bits;
+// Score value floor(value * 2^24), saturated to the score range.
+extern "C" long long softmax_tb_fixed(double value) {
+  const double limit = std::ldexp(1.0, rpa::kScoreWidth - 1);
+  const double scaled = std::floor(std::ldexp(value, rpa::kScoreFracBits));
+  return static_cast<long long>(std::clamp(scaled, -limit, limit - 1.0));
 }
 
 // Table entry T[j] of the reference model.

@@ -4,6 +4,8 @@ module tb_softmax;
   localparam int unsigned ProbBits = $bits(prob_t);
   localparam int unsigned ModelProbBits = ProbBits - 1;  // zero, nexp, sig
   localparam int unsigned ModelVectorBits = PageTokens * ModelProbBits;
+  localparam int unsigned ScoreBits = $bits(score_t);
+  localparam int unsigned ScoreVectorBits = PageTokens * ScoreBits;
 
   // REFERENCE MODEL
   import "DPI-C" function void rpa_dpi_softmax_page(
@@ -11,20 +13,27 @@ module tb_softmax;
     inout bit poison,
     inout int runmax,
     inout int unsigned sum,
-    input bit [511:0] scores,
+    input bit [ScoreVectorBits-1:0] scores,
     output bit [ModelVectorBits-1:0] probs,
     output int unsigned shift,
     output bit fresh
   );
-  import "DPI-C" function int unsigned softmax_tb_fp32(input real value);
+  import "DPI-C" function longint softmax_tb_fixed(input real value);
   import "DPI-C" function int unsigned softmax_tb_exp2_entry(input int unsigned index);
 
   localparam int unsigned CycleLimit = 3000000;
   localparam int unsigned ReportLimit = 20;
   localparam int unsigned RandomJobs = 120;
   localparam int unsigned RatePages = 40;
-  localparam fp32_t PosInf = Fp32PosInf;
-  localparam fp32_t NegInf = Fp32NegInf;
+
+  // SCORE RANGE
+  localparam longint One = longint'(1) << ScoreFracBits;
+  localparam longint ValueMax = (longint'(1) << (ScoreWidth - 1)) - 1;
+  localparam longint ValueMin = -(longint'(1) << (ScoreWidth - 1));
+  localparam int unsigned RemainderBits = 18;
+  localparam longint RemainderMax = (longint'(1) << RemainderBits) - 1;
+  localparam int Cutoff = 254;
+  localparam score_t ScorePoison = '{poison: 1'b1, neg_inf: 1'b0, value: '0};
 
   // Two probabilities a cycle at FP8 with d = 64, measured from the first to
   // the last tile write of the job.
@@ -35,10 +44,9 @@ module tb_softmax;
   // issues 16 tokens, and the read and the exponential take 10 more.
   localparam int unsigned LatencyBound = 32;
 
-  // The largest significand that the probability step reaches is 2^22 - 2
-  // (X = -1 mod 2^22). The clamp at 2^22 - 1 never acts, so coverage asks for
-  // the top of the reachable range instead.
-  localparam int unsigned TopProbSig = (1 << ProbSigWidth) - 2;
+  // The probability step reaches 2^24 - 1 only at f = 2^24 - 1, and the
+  // clamp there never acts, so coverage asks for that significand.
+  localparam int unsigned TopProbSig = (1 << ProbSigWidth) - 1;
 
   typedef enum int unsigned {
     PATTERN_RANDOM,
@@ -51,6 +59,11 @@ module tb_softmax;
     PATTERN_TINY,
     PATTERN_NEAR_INTEGER,
     PATTERN_MASKED,
+    PATTERN_LIMITS,
+    PATTERN_FRACTION,
+    PATTERN_NEGATIVE,
+    PATTERN_CLIMB,
+    PATTERN_DEAD,
     PATTERN_COUNT
   } pattern_e;
 
@@ -62,17 +75,17 @@ module tb_softmax;
 
   typedef struct {
     mark_e mark;
-    tag_t  tag;
+    tag_t tag;
     head_t head;
-    row_t  token;
-    row_t  row_first;
-    row_t  row_last;
-    logic  pair;
-    logic  last;
-    fp32_t score0;
-    fp32_t score1;
-    int    gap;
-    int    job;
+    row_t token;
+    row_t row_first;
+    row_t row_last;
+    logic pair;
+    logic last;
+    score_t score0;
+    score_t score1;
+    int gap;
+    int job;
   } transfer_t;
 
   class job_c;
@@ -91,7 +104,7 @@ module tb_softmax;
     ready_mode_e state_mode;
     int row_first[$];
     int row_last[$];
-    fp32_t scores[$];  // (page * NumHeads + head) * PageTokens + token
+    score_t scores[$];  // (page * NumHeads + head) * PageTokens + token
     bit [ProbBits-1:0] probs[$];
     int unsigned shift[$];  // page * NumHeads + head
     bit fresh[$];
@@ -147,51 +160,88 @@ module tb_softmax;
     return low + (high - low) * (real'($urandom) / 4294967296.0);
   endfunction
 
-  function automatic fp32_t fp32_of(input real value);
-    return fp32_t'(softmax_tb_fp32(value));
+  function automatic score_t score_at(input longint value);
+    if (value > ValueMax) value = ValueMax;
+    if (value < ValueMin) value = ValueMin;
+    return '{poison: 1'b0, neg_inf: 1'b0, value: score_value_t'(value)};
   endfunction
 
-  function automatic bit is_finite(input fp32_t score);
-    return score[30:23] != 8'hFF;
+  function automatic score_t score_in(input int whole, input longint fraction);
+    return score_at(longint'(whole) * One + fraction);
   endfunction
 
-  function automatic fp32_t special_score();
-    case ($urandom_range(
-        3
-    ))
-      0: return PosInf;
-      1: return NegInf;
-      2: return {1'($urandom), 8'hFF, 23'($urandom) | 23'h1};
-      default: return Fp32QuietNan;
-    endcase
+  function automatic score_t score_of(input real value);
+    return score_at(softmax_tb_fixed(value));
   endfunction
 
-  function automatic fp32_t tiny_score();
+  function automatic bit is_finite(input score_t score);
+    return !score.poison && !score.neg_inf;
+  endfunction
+
+  function automatic longint random_below(input longint limit);
+    return longint'({$urandom, $urandom} >> 1) % limit;
+  endfunction
+
+  function automatic score_t special_score();
+    return ($urandom_range(3) == 0) ? ScoreNegInf : ScorePoison;
+  endfunction
+
+  function automatic score_t tiny_score();
     case ($urandom_range(
         5
     ))
-      0: return Fp32PosZero;
-      1: return 32'h8000_0000;
-      2: return {1'($urandom), 8'h00, 23'($urandom)};
-      3: return fp32_of(uniform(-1.0, 1.0) * (2.0 ** -$urandom_range(30)));
-      4: return fp32_of(uniform(-0.99, 0.99));
-      default: return fp32_of(-(2.0 ** -22) * $urandom_range(3));
+      0: return ScoreZero;
+      1: return score_at(longint'($urandom_range(3)) - 2);
+      2: return score_at(random_below(2 * One + 1) - One);
+      3: return score_of(uniform(-1.0, 1.0) * (2.0 ** -$urandom_range(30)));
+      4: return score_of(uniform(-0.99, 0.99));
+      default: return score_at(-longint'($urandom_range(3)));
     endcase
   endfunction
 
-  function automatic fp32_t near_integer_score();
-    real whole;
-    whole = real'($urandom_range(200)) - 100.0;
-    if ($urandom_range(5) == 0) whole = ($urandom_range(1) == 0) ? 32767.0 : -32768.0;
+  function automatic score_t near_integer_score();
+    longint whole;
+    whole = longint'($urandom_range(200)) - 100;
+    if ($urandom_range(5) == 0) whole = ($urandom_range(1) == 0) ? 32767 : -32768;
+    if ($urandom_range(9) == 0) whole = ($urandom_range(1) == 0) ? 65535 : -65536;
     case ($urandom_range(
         4
     ))
-      0: return fp32_of(whole);
-      1: return fp32_of(whole + (2.0 ** -$urandom_range(20, 1)));
-      2: return fp32_of(whole - (2.0 ** -$urandom_range(20, 1)));
-      3: return fp32_of(whole + 0.5);
-      default: return fp32_of(whole - (2.0 ** -22));
+      0: return score_at(whole * One);
+      1: return score_at(whole * One + (One >> $urandom_range(24, 1)));
+      2: return score_at(whole * One - (One >> $urandom_range(24, 1)));
+      3: return score_at(whole * One + One / 2);
+      default: return score_at(whole * One - 1);
     endcase
+  endfunction
+
+  // Fractions at the edges of the table index and the remainder
+  function automatic longint fraction_of_interest();
+    case ($urandom_range(
+        7
+    ))
+      0: return 0;
+      1: return One - 1;
+      2: return (longint'($urandom_range(63)) << RemainderBits) | RemainderMax;
+      3: return (longint'(63) << RemainderBits) | random_below(RemainderMax + 1);
+      4: return longint'($urandom_range(63)) << RemainderBits;
+      5: return longint'($urandom_range(4, 1));
+      6: return One - 1 - longint'($urandom_range(7));
+      default: return random_below(One);
+    endcase
+  endfunction
+
+  // Integer part of a page's anchor score. The anchor is placed on the first
+  // attended row and every other score of the page stays below it, so the
+  // page's m' equals this value.
+  function automatic int anchor_whole(input bit empty, input int runmax, input real base);
+    int whole;
+    whole = runmax;
+    if (empty) whole = int'(base);
+    else if ($urandom_range(3) == 0) whole += int'($urandom_range(3, 1));
+    if (whole > 32767) whole = 32767;
+    if (whole < -32768) whole = -32768;
+    return whole;
   endfunction
 
   // COVERAGE
@@ -209,6 +259,78 @@ module tb_softmax;
   int cover_backpressure;
   int cover_bank_wait;
   int cover_pair_wait;
+  int cover_score_top;
+  int cover_score_bottom;
+  int cover_clamped;
+  int cover_cut_exact;
+  int cover_cut_below;
+  int cover_fraction_zero;
+  int cover_fraction_full;
+  int cover_remainder_full;
+  int cover_index_top;
+  int cover_negative_max;
+  int cover_max_step;
+  int cover_max_run;
+  int cover_masked_page;
+  int cover_poison_page;
+
+  // Offsets X = (s - m') * 2^24 of one page, from the scores and the
+  // running maximum m' after the page.
+  function automatic void cover_page(input bit [ScoreVectorBits-1:0] page_scores, input int first,
+                                     input int last, input bit was_empty, input int page_runmax);
+    bit live;
+    bit all_poison;
+    longint page_max;
+    longint run_max;
+    int run;
+    live = 1'b0;
+    all_poison = 1'b1;
+    page_max = 0;
+    run_max = 0;
+    run = 0;
+    for (int token = first; token <= last; token++) begin
+      score_t score;
+      score = page_scores[ScoreBits*token+:ScoreBits];
+      if (!score.poison) all_poison = 1'b0;
+      if (is_finite(score)) begin
+        longint value;
+        longint offset;
+        longint fraction;
+        value  = longint'(score.value);
+        offset = value - longint'(page_runmax) * One;
+        if (offset > 0) begin
+          cover_clamped++;
+          offset = 0;
+        end
+        fraction = offset & (One - 1);
+        if (value == ValueMax) cover_score_top++;
+        if (value == ValueMin) cover_score_bottom++;
+        if (offset == -longint'(Cutoff) * One) cover_cut_exact++;
+        if (offset == -longint'(Cutoff) * One - 1) cover_cut_below++;
+        if (offset >= -longint'(Cutoff) * One) begin
+          if (offset < 0 && fraction == 0) cover_fraction_zero++;
+          if (fraction == One - 1) cover_fraction_full++;
+          if ((fraction & RemainderMax) == RemainderMax && fraction >> RemainderBits != 63)
+            cover_remainder_full++;
+          if (fraction >> RemainderBits == 63 && (fraction & RemainderMax) != RemainderMax)
+            cover_index_top++;
+        end
+        if (!live || value > run_max) begin
+          run_max = value;
+          run++;
+          if (run == 8) cover_max_run++;
+        end else begin
+          run = 0;
+        end
+        page_max = live ? ((value > page_max) ? value : page_max) : value;
+        live = 1'b1;
+      end
+    end
+    if (live && page_max < 0 && page_max % One != 0) cover_negative_max++;
+    if (live && (page_max & (One - 1)) == 1) cover_max_step++;
+    if (!live && !was_empty && !all_poison) cover_masked_page++;
+    if (all_poison) cover_poison_page++;
+  endfunction
 
   // Builds a job and its expected results from the reference model, page by page.
   function automatic job_c build_job(input int index, input int unsigned heads, input fmt_e fmt,
@@ -281,48 +403,121 @@ module tb_softmax;
       job.row_last.push_back(last);
 
       for (int head = 0; head < NumHeads; head++) begin
-        bit [511:0] page_scores;
+        bit [ScoreVectorBits-1:0] page_scores;
         bit [ModelVectorBits-1:0] page_probs;
         int unsigned page_shift;
         bit page_fresh;
+        bit was_empty;
         int outlier;
+        int anchor;
+        int mode;
+        longint climb_start;
+        longint climb_step;
         outlier = ($urandom_range(1) == 0) ? $urandom_range(PageTokens - 1) : -1;
+        anchor = anchor_whole(empty[head], runmax[head], base[head]);
+        mode = $urandom_range(7);
+        climb_start = softmax_tb_fixed(base[head] + page * step[head]);
+        case ($urandom_range(
+            4
+        ))
+          0: climb_step = 1;
+          1: climb_step = One;
+          2: climb_step = 3 * One / 8;
+          3: climb_step = 40 * One;
+          default: climb_step = 0;
+        endcase
+        was_empty = empty[head];
+
         for (int token = 0; token < PageTokens; token++) begin
-          fp32_t score;
-          real   noise;
+          score_t score;
+          real noise;
+          longint cut;
           noise = uniform(-1.0, 1.0);
+          cut   = longint'(anchor) * One - longint'(Cutoff) * One;
           case (pattern[head])
-            PATTERN_RISING: score = fp32_of(base[head] + page * step[head] + 3.0 * noise);
-            PATTERN_FALLING: score = fp32_of(base[head] - page * step[head] + 3.0 * noise);
+            PATTERN_RISING: score = score_of(base[head] + page * step[head] + 3.0 * noise);
+            PATTERN_FALLING: score = score_of(base[head] - page * step[head] + 3.0 * noise);
             PATTERN_OUTLIER: begin
-              score = fp32_of(base[head] + 2.0 * noise);
-              if (token == outlier) score = fp32_of(base[head] + 200.0);
+              score = score_of(base[head] + 2.0 * noise);
+              if (token == outlier) score = score_of(base[head] + 200.0);
             end
             PATTERN_SPECIAL: begin
-              score = fp32_of(base[head] + spread[head] * noise);
+              score = score_of(base[head] + spread[head] * noise);
               if ($urandom_range(15) == 0) score = special_score();
             end
             PATTERN_EXTREME: begin
-              score = fp32_of(uniform(-1.0e6, 1.0e6));
-              if ($urandom_range(3) == 0) score = fp32_of(uniform(-1.0e38, 1.0e38));
+              score = score_of(uniform(-1.0e5, 1.0e5));
+              if ($urandom_range(3) == 0) score = score_of(uniform(-1.0e6, 1.0e6));
             end
             PATTERN_BOUNDARY: begin
-              if (empty[head]) score = fp32_of(base[head] + spread[head] * noise);
-              else if (token == first) score = fp32_of(real'(runmax[head]));
-              else
-                score = fp32_of(
-                    real'(runmax[head]) - 255.0 + real'($urandom_range(6 * 65536)) / 65536.0 - 3.0
-                );
+              if (token == first) score = score_at(longint'(anchor) * One);
+              else if (mode < 2) score = score_at(cut);
+              else if (mode < 4) score = score_at(cut - 1);
+              else score = score_at(cut - 3 * One + random_below(6 * One + 1));
             end
             PATTERN_TINY: score = tiny_score();
             PATTERN_NEAR_INTEGER: score = near_integer_score();
-            PATTERN_MASKED: score = ($urandom_range(3) == 0) ? fp32_of(base[head]) : NegInf;
-            default: score = fp32_of(base[head] + spread[head] * noise);
+            PATTERN_MASKED: score = ($urandom_range(3) == 0) ? score_of(base[head]) : ScoreNegInf;
+            PATTERN_LIMITS: begin
+              case (mode)
+                0, 1, 2: begin
+                  case ($urandom_range(
+                      3
+                  ))
+                    0: score = score_at(ValueMax);
+                    1: score = score_at(ValueMax - random_below(longint'(1) << 32));
+                    2: score = score_at(longint'(32767) * One + random_below(One) - One / 2);
+                    default:
+                    score = score_in(32767 - int'($urandom_range(300)), fraction_of_interest());
+                  endcase
+                end
+                3, 4, 5: begin
+                  case ($urandom_range(
+                      2
+                  ))
+                    0: score = score_at(ValueMin);
+                    1: score = score_at(ValueMin + longint'($urandom_range(1000)));
+                    default:
+                    score = score_in(-32768 - int'($urandom_range(300)), fraction_of_interest());
+                  endcase
+                end
+                6: score = ($urandom_range(1) == 0) ? score_at(ValueMax) : score_at(ValueMin);
+                default: score = score_of(base[head] + spread[head] * noise);
+              endcase
+            end
+            PATTERN_FRACTION: begin
+              // From mode 4 the anchor lies just below its integer, so that
+              // ceil(Mp) rounds up from the fractions of interest.
+              if (token == first && mode < 4) score = score_in(anchor, 0);
+              else if (token == first) score = score_in(anchor - 1, fraction_of_interest() | 1);
+              else
+                score = score_in(
+                    anchor - int'($urandom_range(Cutoff + 1, 1)), fraction_of_interest()
+                );
+            end
+            PATTERN_NEGATIVE: begin
+              case (mode)
+                0, 1: score = score_at(-random_below(One - 1) - 1);
+                2, 3: score = score_in(-int'($urandom_range(40, 1)), fraction_of_interest());
+                4, 5, 6: score = score_of(-uniform(1.0e-6, 300.0));
+                default: score = score_of(-uniform(33000.0, 73000.0));
+              endcase
+            end
+            PATTERN_CLIMB: score = score_at(climb_start + longint'(token) * climb_step);
+            PATTERN_DEAD: begin
+              case (mode)
+                0, 1: score = ScoreNegInf;
+                2: score = ScorePoison;
+                3: score = special_score();
+                default: score = score_of(base[head] + spread[head] * noise);
+              endcase
+            end
+            default: score = score_of(base[head] + spread[head] * noise);
           endcase
           // Rows outside the attended range are not sent, so the model sees
           // minus infinity there.
-          if (token < first || token > last || head >= int'(heads)) score = NegInf;
-          page_scores[32*token+:32] = score;
+          if (token < first || token > last || head >= int'(heads)) score = ScoreNegInf;
+          page_scores[ScoreBits*token+:ScoreBits] = score;
           job.scores.push_back(score);
         end
 
@@ -333,6 +528,7 @@ module tb_softmax;
           else if (page_shift != 0) cover_shift++;
           if (page_fresh && page > 0) cover_late_fresh++;
           if (runmax[head] == 32767 || runmax[head] == -32768) cover_runmax_limit++;
+          cover_page(page_scores, first, last, was_empty, runmax[head]);
         end else begin
           page_probs = '0;
           for (int token = 0; token < PageTokens; token++) begin
@@ -345,10 +541,10 @@ module tb_softmax;
         // The attended bit follows the score after the poison step: set for
         // every finite score, clear for masked rows and special values.
         for (int token = 0; token < PageTokens; token++) begin
-          fp32_t score;
+          score_t score;
           bit [ModelProbBits-1:0] model;
           bit attended;
-          score = page_scores[32*token+:32];
+          score = page_scores[ScoreBits*token+:ScoreBits];
           model = page_probs[ModelProbBits*token+:ModelProbBits];
           attended = is_finite(score);
           job.probs.push_back({attended, model});
@@ -357,7 +553,7 @@ module tb_softmax;
             if (!attended && token >= first && token <= last) cover_unattended_inside++;
             if (!model[ModelProbBits-1] && model[ProbSigWidth-1:0] >= ProbSigWidth'(TopProbSig))
               cover_top_prob++;
-            if (!model[ModelProbBits-1] && model[ModelProbBits-2-:ProbExpWidth] == '1)
+            if (!model[ModelProbBits-1] && model[ModelProbBits-2-:ProbExpWidth] == ProbExpWidth'(Cutoff))
               cover_deepest++;
           end
         end
@@ -419,9 +615,9 @@ module tb_softmax;
           item.last = (token == last) && (head + step >= int'(job.heads));
           if (page < int'(job.pages)) begin
             item.score0 = job.scores[slot];
-            item.score1 = item.pair ? job.scores[slot+PageTokens] : fp32_t'($urandom);
+            item.score1 = item.pair ? job.scores[slot+PageTokens] : score_t'({$urandom, $urandom});
           end else begin
-            item.score0 = fp32_of(uniform(-50.0, 50.0));
+            item.score0 = score_of(uniform(-50.0, 50.0));
             item.score1 = special_score();
           end
           item.gap = (job.gaps && $urandom_range(3) == 0) ? $urandom_range(5, 1) : 0;
@@ -441,8 +637,8 @@ module tb_softmax;
       marker.row_last = row_t'($urandom);
       marker.pair = 1'($urandom);
       marker.last = 1'($urandom);
-      marker.score0 = fp32_t'($urandom);
-      marker.score1 = fp32_t'($urandom);
+      marker.score0 = score_t'({$urandom, $urandom});
+      marker.score1 = score_t'({$urandom, $urandom});
       marker.gap = job.gaps ? $urandom_range(3) : 0;
       marker.job = job.index;
       transfers.push_back(marker);
@@ -898,7 +1094,7 @@ module tb_softmax;
   // Every entry is compared directly, since one entry off by one changes
   // only about one probability in 256 that use it.
   logic [5:0] table_index;
-  logic [23:0] table_value;
+  logic [27:0] table_value;
   int unsigned table_checked;
 
   rpa_exp2_table u_table (
@@ -966,7 +1162,7 @@ module tb_softmax;
     require_coverage("fresh after masked pages", cover_late_fresh);
     require_coverage("attended below the cutoff", cover_cutoff);
     require_coverage("largest probabilities", cover_top_prob);
-    require_coverage("probabilities at 2^-276", cover_deepest);
+    require_coverage("probabilities at 2^-277", cover_deepest);
     require_coverage("poisoned heads", cover_poison);
     require_coverage("running maximum at its limit", cover_runmax_limit);
     require_coverage("rows outside the range", cover_rows_outside);
@@ -975,6 +1171,20 @@ module tb_softmax;
     require_coverage("score backpressure cycles", cover_backpressure);
     require_coverage("waits for a page buffer bank", cover_bank_wait);
     require_coverage("waits for the reader", cover_pair_wait);
+    require_coverage("scores at 2^16 - 2^-24", cover_score_top);
+    require_coverage("scores at -2^16", cover_score_bottom);
+    require_coverage("scores above m'", cover_clamped);
+    require_coverage("X = -254 * 2^24", cover_cut_exact);
+    require_coverage("X = -254 * 2^24 - 1", cover_cut_below);
+    require_coverage("f = 0 below m'", cover_fraction_zero);
+    require_coverage("f = 2^24 - 1", cover_fraction_full);
+    require_coverage("r = 2^18 - 1", cover_remainder_full);
+    require_coverage("j = 63", cover_index_top);
+    require_coverage("negative page maxima", cover_negative_max);
+    require_coverage("maxima 2^-24 above an integer", cover_max_step);
+    require_coverage("runs of 8 new maxima", cover_max_run);
+    require_coverage("masked pages of a live head", cover_masked_page);
+    require_coverage("poisoned pages", cover_poison_page);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

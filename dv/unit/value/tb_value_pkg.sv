@@ -15,7 +15,7 @@ package tb_value_pkg;
 
   localparam int unsigned RowBytesMax = 256;
   localparam int unsigned BurstBytesTotal = 256 * Lanes / NumLanes;
-  localparam int unsigned ModelProbBits = 31;  // zero, nexp and sig, as the model's DPI reads them
+  localparam int unsigned ModelProbBits = 33;  // zero, nexp and sig, as the model's DPI reads them
   localparam int unsigned ModelProbVectorBits = PageTokens * ModelProbBits;
   localparam int unsigned ValueVectorBits = PageTokens * 16;
 
@@ -61,7 +61,7 @@ package tb_value_pkg;
   // An attended probability that underflowed carries random fields besides the flags.
   function automatic prob_t underflow_prob();
     prob_t prob;
-    prob = prob_t'($urandom);
+    prob = prob_t'({$urandom, $urandom});
     prob.attended = 1'b1;
     prob.zero = 1'b1;
     return prob;
@@ -70,7 +70,7 @@ package tb_value_pkg;
   // A token that is not attended carries random fields, zero bit included.
   function automatic prob_t masked_prob();
     prob_t prob;
-    prob = prob_t'($urandom);
+    prob = prob_t'({$urandom, $urandom});
     prob.attended = 1'b0;
     return prob;
   endfunction
@@ -234,7 +234,7 @@ package tb_value_pkg;
         continue;
       end
       if (prob.zero && (value_nan || value_inf)) rule_only = 1'b1;
-      if (value_nan || (value_inf && !prob.zero && prob.sig == '0)) begin
+      if (value_nan) begin
         nan = 1'b1;
       end else if (value_inf) begin
         if ((fmt == FMT_BF16) && values[token][15]) neg_inf = 1'b1;
@@ -258,8 +258,8 @@ package tb_value_pkg;
       probs[token].zero = 1'b1;
       values[token] = 16'h0038;  // FP8 1.0
     end
-    probs[0] = '{attended: 1'b1, zero: 1'b0, nexp: 8'd0, sig: 22'h20_0000};
-    probs[1] = '{attended: 1'b1, zero: 1'b0, nexp: 8'd1, sig: 22'h20_0000};
+    probs[0] = '{attended: 1'b1, zero: 1'b0, nexp: 8'd0, sig: 24'h80_0000};
+    probs[1] = '{attended: 1'b1, zero: 1'b0, nexp: 8'd1, sig: 24'h80_0000};
     return expected_partial(FMT_FP8, probs, values) == 32'h3FC0_0000;
   endfunction
 
