@@ -112,6 +112,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_bus_edges.svh"
   `include "rpa_test_numerics_extremes.svh"
   `include "rpa_test_rules.svh"
+  `include "rpa_test_accuracy.svh"
 
   function automatic rpa_tb_test create_test(string name, rpa_tb_env env);
     rpa_test_smoke smoke;
@@ -135,6 +136,7 @@ package rpa_tb_tests_pkg;
     rpa_test_bus_edges bus_edges;
     rpa_test_numerics_extremes numerics_extremes;
     rpa_test_rules rules;
+    rpa_test_accuracy accuracy;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -244,6 +246,18 @@ package rpa_tb_tests_pkg;
       "rules_aw_after_wlast": begin
         rules = new(env, '{"write_order_wlast"});
         return rules;
+      end
+      "accuracy_recipe": begin
+        accuracy = new(env, "recipe");
+        return accuracy;
+      end
+      "accuracy_gaussian": begin
+        accuracy = new(env, "gaussian");
+        return accuracy;
+      end
+      "accuracy_channel": begin
+        accuracy = new(env, "channel");
+        return accuracy;
       end
       default: return null;
     endcase
