@@ -91,6 +91,17 @@ ifeq ($(RPA_UNIT),rpa_merge_wb)
   export HOLD_SLACK_MARGIN = 70
 endif
 
+# The softmax ended 1.7 ps above zero BC hold after extraction when repaired
+# to 40 ps, so it is repaired to 50 ps. At 60 ps, hold repair in clock tree
+# synthesis stopped at the default cap of 20% new buffers (6,976 buffers), so
+# the cap is raised here as in the front end (syn/hold_buffers.tcl).
+ifeq ($(RPA_UNIT),rpa_softmax)
+  export HOLD_SLACK_MARGIN      = 50
+  export RPA_MAX_BUFFER_PERCENT = 30
+  export PRE_CTS_TCL            = $(RPA_ROOT)/syn/hold_buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
+endif
+
 # The front end's hold repair needs more new buffers than the resizer's
 # default cap allows (syn/hold_buffers.tcl).
 ifeq ($(RPA_UNIT),rpa_cmd_frontend)

@@ -4,7 +4,8 @@
 # The front end drives the read and compute descriptor buses out of a unit
 # with a short clock tree, so their BC hold against the partner clock needs
 # long buffer chains. Hold repair at clock tree synthesis stopped at the
-# default cap of 20% new buffers (1,709 buffers, -8.4 ps left).
+# default cap of 20% new buffers (1,709 buffers, -8.4 ps left). The softmax
+# sources it for its wider hold margin.
 if { [info procs ::rpa_stock_repair_timing] == "" } {
   rename ::repair_timing ::rpa_stock_repair_timing
   proc ::repair_timing { args } {
