@@ -1,7 +1,6 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
-#include <cstring>
 #include <set>
 #include <vector>
 
@@ -31,11 +30,9 @@ void read_bytes(uint64_t addr, uint8_t *dst, size_t count) {
 }
 
 // NaN and plus infinity poison the head and count as minus infinity.
-float page_score(uint32_t bits) {
-  float value;
-  std::memcpy(&value, &bits, sizeof value);
-  if (std::isnan(value) || value == INFINITY) return -INFINITY;
-  return value;
+double page_score(const rpa::Score &score) {
+  if (score.poison || score.neg_inf) return -INFINITY;
+  return std::ldexp(static_cast<double>(score.value), -rpa::kScoreFracBits);
 }
 
 // Element kinds of a stored row: 1 for a NaN, 2 for a NaN or an infinity
@@ -53,10 +50,8 @@ int row_specials(const uint8_t *row, uint32_t dim, rpa::Fmt fmt) {
   return kinds;
 }
 
-uint32_t float_bits(float value) {
-  uint32_t bits;
-  std::memcpy(&bits, &value, sizeof bits);
-  return bits;
+int64_t score_value(double score) {
+  return static_cast<int64_t>(std::ldexp(score, rpa::kScoreFracBits));
 }
 
 }  // namespace
@@ -83,11 +78,11 @@ extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_
 
   // Pages in token order
   const uint32_t row_bytes = dim * (fmt == rpa::Fmt::Bf16 ? 2 : 1);
-  const uint32_t constant = rpa::score_constant(static_cast<uint32_t>(k_scale), dim);
+  const rpa::ScoreConstant constant = rpa::score_constant(static_cast<uint32_t>(k_scale), dim);
   std::vector<bool> empty(heads, true);
   std::vector<int32_t> runmax(heads, 0);
   std::vector<uint8_t> row_data(row_bytes);
-  std::vector<float> scores(PageTokens * heads);
+  std::vector<double> scores(PageTokens * heads);
   std::vector<int> value_kinds(PageTokens);
   std::set<uint32_t> physical_seen;
   int facts = 0;
@@ -99,7 +94,7 @@ extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_
     const uint64_t key_page = static_cast<uint64_t>(k_base) + page_offset;
     const uint64_t value_page = static_cast<uint64_t>(v_base) + page_offset;
 
-    std::vector<float> page_max(heads, -INFINITY);
+    std::vector<double> page_max(heads, -INFINITY);
     for (uint32_t row = 0; row < PageTokens; ++row) {
       const uint64_t token = uint64_t{page} * PageTokens + row;
       const bool attended = token >= first && token < end;
@@ -111,7 +106,7 @@ extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_
 
       read_bytes(key_page + uint64_t{row} * row_bytes, row_data.data(), row_bytes);
       for (uint32_t h = 0; h < heads; ++h) {
-        const float score = page_score(rpa::score(&query[h * dim], row_data.data(), fmt, dim, constant));
+        const double score = page_score(rpa::score(&query[h * dim], row_data.data(), fmt, dim, constant));
         scores[row * heads + h] = score;
         page_max[h] = std::max(page_max[h], score);
       }
@@ -120,7 +115,7 @@ extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_
     // Running maximum and shift
     for (uint32_t h = 0; h < heads; ++h) {
       if (page_max[h] == -INFINITY) continue;
-      const auto ceiling = static_cast<int32_t>(rpa::fp32_ceil_saturated(float_bits(page_max[h])));
+      const int32_t ceiling = rpa::score_ceiling(score_value(page_max[h]));
       if (!empty[h]) {
         const int32_t raised = std::max(runmax[h], ceiling);
         if (std::min(raised - runmax[h], ShiftMax) > ShiftWide) facts |= FactShiftWide;
@@ -130,10 +125,10 @@ extern "C" int rpa_cover_job_facts(int cfg, int tok_begin, int tok_end, int win_
         empty[h] = false;
       }
 
-      // A finite score below m - 255 gives a probability that underflows to zero.
+      // A finite score below m - 254 gives a probability that underflows to zero.
       for (uint32_t row = 0; row < PageTokens; ++row) {
         const double score = scores[row * heads + h];
-        const bool underflow = score != -INFINITY && score < static_cast<double>(runmax[h]) - 255.0;
+        const bool underflow = score != -INFINITY && score < static_cast<double>(runmax[h]) - 254.0;
         if (underflow && (value_kinds[row] & 2) != 0) facts |= FactUnderflowSpecialValue;
       }
     }
