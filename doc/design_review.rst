@@ -10,8 +10,9 @@ code, A for the area rework, B for the registered link readies, the
 lane-count parameters and the port timing model of the layout, and L for
 the layouts of the last four units and the coverage that followed, H for
 the bug hunt from the specification at the limits, the errors and the mode
-changes, and P for the release cleanups and the layouts that followed. The
-last column names the test or run that covers each case.
+changes, P for the release cleanups and the layouts that followed, and N
+for the precision of scores and probabilities. The last column names the
+test or run that covers each case.
 
 .. list-table::
    :header-rows: 1
@@ -510,3 +511,33 @@ text, and worked the cases below through them.
      - The front end may add up to 40% new buffers in clock tree synthesis
        and global routing (``syn/hold_buffers.tcl``).
      - ``make pnr-rpa_cmd_frontend``
+   * - N1
+     - Normalized BF16 jobs at d = 64 put output elements beyond 4 BF16 ulp
+       at cancellation ratios from about 3,000: a 12-token job from an
+       integer recipe writes an element 7.2 ulp off, Gaussian jobs reach
+       36 ulp, and keys with one dominant channel leave 99.80% within 2
+       ulp. Scores were aligned with 8 guard bits and rounded to FP32 three
+       times before the exponent, and the probability came from a 22-bit X
+       and a 22-bit P with a quadratic polynomial.
+     - high
+     - The score sum keeps 15 guard bits and stays exact, and a 32-bit job
+       constant scales it into a fixed-point score with 24 fraction bits.
+       X is exact, and P has 24 bits from a 28-bit table and a cubic
+       polynomial, rounded once.
+     - ``make top-accuracy_recipe top-accuracy_gaussian
+       top-accuracy_channel unit-model unit-score unit-softmax``
+   * - N2
+     - Two 24-bit probabilities with their attended and zero bits need 68
+       bits, more than the 64-bit word of a P tile macro, which would
+       double the tile's macros.
+     - low
+     - The tile stores the leading one of the significand implicitly, and
+       a zero probability keeps its attended bit in the exponent field.
+     - ``make unit-value``
+   * - N3
+     - ``make synth`` left status 0 when the standard-cell area or the
+       setup margin was missed, so a check that failed read as passing.
+     - medium
+     - The synthesis report exits non-zero on a missed area or margin of
+       the full design.
+     - ``make synth``

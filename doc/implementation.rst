@@ -141,7 +141,7 @@ Two points of the model are worth knowing:
 Memories
 --------
 
-Every RAM goes through ``rpa_ram_1r1w``. The design has 79 macros.
+Every RAM goes through ``rpa_ram_1r1w``. The design has 81 macros.
 
 .. list-table::
    :header-rows: 1
@@ -160,10 +160,10 @@ Every RAM goes through ``rpa_ram_1r1w``. The design has 79 macros.
      - 8 x 128x64, 16 x 64x64, 16 x 64x64
    * - ``rpa_score_unit``
      - query store (two jobs), output queue
-     - 8 x 64x64, 2 x 64x64
+     - 8 x 64x64, 3 x 64x64
    * - ``rpa_softmax``
      - score page buffer
-     - 1 x 128x64
+     - 2 x 128x64
    * - ``rpa_value_acc``
      - P tile (two pages), accumulator rows
      - 8 x 64x64, 4 x 128x64
@@ -175,13 +175,12 @@ Results
 -------
 
 ``make synth`` with the settings above gave the figures below on this
-revision. The design has 415,644 standard cells and 79 macros. Areas are
+revision. The design has 445,097 standard cells and 81 macros. Areas are
 from the slow-corner Liberty, in um2, macros excluded. The allocation of
 the total is the requirement, and those of the units are our own split of
-it (48,550 um2 in all). The column "previous" is revision dd813b7, before
-the skid module, the value front rework and the W channel rule, and
-"first version" is the first synthesis, before the units were rebuilt for
-area.
+it (48,550 um2 in all). The column "previous" is revision a8038b5, with
+FP32 scores and 22-bit probabilities, and "first version" is the first
+synthesis, before the units were rebuilt for area.
 
 .. list-table::
    :header-rows: 1
@@ -194,79 +193,83 @@ area.
      - previous
      - first version
    * - ``rpa_cmd_frontend``
-     - 6,883
-     - 796
+     - 6,928
+     - 801
      - 278
      - 850
      - 796
      - 737
    * - ``rpa_page_walker``
-     - 12,293
-     - 1,453
+     - 12,368
+     - 1,461
      - 472
      - 1,700
      - 1,453
      - 1,620
    * - ``rpa_kv_reader``
-     - 25,282
-     - 3,179
+     - 25,158
+     - 3,159
      - 1,366
      - 3,250
      - 3,179
      - 4,117
    * - ``rpa_score_unit``
-     - 139,685
-     - 14,904
-     - 2,737
+     - 154,577
+     - 16,459
+     - 2,910
      - 17,500
-     - 14,929
+     - 14,904
      - 33,820
    * - ``rpa_softmax``
-     - 28,927
-     - 3,262
-     - 789
+     - 33,604
+     - 3,818
+     - 861
      - 3,450
-     - 3,283
+     - 3,262
      - 5,058
    * - ``rpa_value_acc``
-     - 170,582
-     - 18,037
-     - 2,896
+     - 180,177
+     - 19,144
+     - 3,008
      - 18,500
-     - 17,939
+     - 18,037
      - 43,313
    * - ``rpa_merge_wb``
-     - 31,991
-     - 3,374
+     - 32,284
+     - 3,397
      - 584
      - 3,300
-     - 3,375
+     - 3,374
      - 14,911
    * - total
-     - 415,644
-     - 45,004
-     - 9,122
+     - 445,097
+     - 48,239
+     - 9,479
      - 50,000
-     - 44,953
+     - 45,004
      - 103,577
 
-The design is 4,996 um2 (10%) under the budget. The merge and write-back
-unit is 74 um2 over its allocation, because of the skid buffer on its
-partial link and the job field copies, and the other units are within
-theirs. Setup at the slow corner, before placement, passes with a worst
-slack of +273 ps on data paths (in the score unit, from a second-half
-exponent register into the carry-save rows of the lanes) and +415 ps from
-``rst_n``, so every path keeps the 222 ps margin. The value accumulator's
-worst path is now its lane product at +292 ps, where it was +223 ps from
-the front's format flag copy before. These figures have no wire
-parasitics, an ideal clock and the 20 ps setup uncertainty of the SDC. The
-run took 42 minutes and 3.4 GB beside two layouts and the test suite.
+The design is 1,761 um2 (4%) under the budget. The score unit grew by
+1,555 um2 with its wider alignment and fixed-point scale path, the softmax
+by 556 um2 with the 24-bit probability step, and the value accumulator by
+1,107 um2 with its wider lane products. The value accumulator (644 um2), the softmax (368
+um2) and the merge and write-back unit (97 um2) are over their own
+allocations, and the other units are within theirs. Setup at the slow
+corner, before placement, misses the 222 ps margin: the worst data path
+is +179 ps in the value accumulator, from a probability significand
+register through the radix-4 select of a lane product and its ripple sum
+into the product register, and the score unit's worst is +216 ps, from a
+format flag copy into the carry-save rows of the lanes, whose aligned
+products are 31 bits wide. These figures have no wire parasitics, an ideal clock and the 20 ps setup
+uncertainty of the SDC.
 
 ``make synth-unit`` gives each unit alone in its wrapper, where every port
 carries the port delays of the SDC. Some worst paths of these runs start
 at a port and are slower than in the full design, where the same input
 comes from a register or a macro (218 ps clock to output). The figures
-below are from the current RTL and settings. The score unit and the value
+below are from the RTL and settings of this revision for the score unit,
+the softmax and the value accumulator, and of revision a8038b5, whose RTL
+of the other units is the same. The score unit and the value
 accumulator are synthesized at the 32 lanes of their layout wrappers, and
 their full-width figures are those of ``make synth`` above.
 
@@ -295,19 +298,19 @@ their full-width figures are those of ``make synth`` above.
      - +577
    * - ``rpa_score_unit``
      - 32
-     - 51,319
-     - 5,447
+     - 57,961
+     - 6,195
      - +247
    * - ``rpa_softmax``
      - 
-     - 29,006
-     - 3,267
-     - +369
+     - 33,620
+     - 3,820
+     - +559
    * - ``rpa_value_acc``
      - 32
-     - 49,707
-     - 5,242
-     - -88 (port), +340 (internal)
+     - 52,850
+     - 5,638
+     - -100 (port), +244 (internal)
    * - ``rpa_merge_wb``
      - 
      - 32,245
@@ -815,6 +818,8 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
   data outputs to the value accumulator come from the skid buffer of the
   partial link through one mux, and at the 40 ps margin they lost at least
   43 ps and ended at -3.6 ps at BC after extraction.
+- ``HOLD_SLACK_MARGIN = 50`` for the softmax, which had ended 1.7 ps above
+  zero BC hold after extraction at the 40 ps margin.
 - ``SETUP_SLACK_MARGIN = 30`` for the value accumulator; the other units
   repair setup to zero. Its worst path runs from a group reference
   register through the shift select of every lane product of a pair and
@@ -825,7 +830,9 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
   global routing (``syn/hold_buffers.tcl`` wraps ``repair_timing``). With
   the new tap rows its hold repair at clock tree synthesis stopped at the
   default cap of 20% (1,709 buffers) with 8.4 ps of BC hold left at its
-  descriptor outputs. The other units keep the default cap.
+  descriptor outputs. The softmax may add up to 30%, because at a 60 ps
+  hold margin its repair stopped at the default cap (6,976 buffers). The
+  other units keep the default cap.
 
 The summary also reads the final report's log. A unit fails when the
 report skipped extraction or the IR-drop analysis of VDD or VSS, when the
@@ -967,29 +974,21 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. The front end, the page walker, the KV read engine, the
-score unit and the softmax were laid out on this revision, with the tap
-cell rule of the floorplan. The value accumulator and the merge and
-write-back rows are of revision dd813b7, before that rule, and both units
-have changed since (the value front, the skid module and the W channel
-rule). Only checker files changed between the layouts of this revision,
-so the synthesized logic of every unit is the same for all of them. Slacks are in ps
+pnr-<unit>``. The score unit and the softmax were laid out on this
+revision. The front end, the page walker, the KV read engine and the merge
+and write-back unit were laid out on revision a8038b5, and their RTL and
+settings have not changed since. The value accumulator's row is also of
+revision a8038b5, before the 24-bit probability widened its lane products.
+Its layout on this revision was in detailed routing (142 violations after
+the third pass) when the revision was committed, after a first run had
+been stopped by the machine's memory limit beside the softmax's layout. The core area
+and utilization of the merge and write-back unit's run were not kept. Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
 column gives the insertion delay at WC after extraction in ps: minimum,
 median and maximum over flip-flops, and the maximum over macros. The run
 time adds up the flow steps from synthesis to the corner report, on a
 machine shared with other layouts.
-
-The two rows of revision dd813b7 continue runs that had stopped on the
-same RTL, settings and constraints, the merge and write-back unit in
-detailed routing and the value accumulator in placement. Their second
-runs start at clock tree synthesis on the placement of their first runs.
-The run time counts the steps of the run that finished and leaves out the
-stopped attempts. The carry-save shape functions moved into a package
-(``rpa_csa_pkg``) after the value accumulator's run. They only size the
-trees at elaboration, and ``yosys stat`` of the flattened top gives the
-same cells and wire bits before and after the move.
 
 .. list-table::
    :header-rows: 1
@@ -1055,64 +1054,64 @@ same cells and wire bits before and after the move.
      - 14.9 GB
      - fail
    * - ``rpa_score_unit`` (32 lanes)
-     - 55,116
-     - 19,290
+     - 63,052
+     - 21,900
      - 41.0%
-     - +99.4
-     - +454.8
-     - +51.5
-     - +12.8
+     - +75.6
+     - +450.9
+     - +50.3
+     - +5.5
      - 0
      - 0
-     - 168/193/220/186
-     - 1,816
-     - 2.86 h
-     - 13.8 GB
+     - 176/202/243/228
+     - 2,350
+     - 1.11 h
+     - 15.2 GB
      - pass
    * - ``rpa_softmax``
-     - 33,890
-     - 8,798
+     - 40,516
+     - 10,929
      - 44.0%
-     - +202.7
-     - +989.0
-     - +54.2
-     - +1.7
+     - +170.9
+     - +933.9
+     - +71.9
+     - +9.8
      - 0
      - 0
-     - 183/201/230/199
-     - 4,181
-     - 2.81 h
-     - 8.0 GB
+     - 176/195/216/188
+     - 5,641
+     - 0.69 h
+     - 9.6 GB
      - pass
    * - ``rpa_value_acc`` (32 lanes)
-     - 54,691
-     - 18,917
+     - 53,458
+     - 19,140
      - 41.0%
-     - +36.7
-     - +430.3
-     - +47.3
-     - +10.3
+     - +41.2
+     - +490.9
+     - +42.5
+     - +12.2
      - 0
      - 0
-     - 172/198/228/172
-     - 1,411
-     - 1.67 h
-     - 15.5 GB
+     - 177/202/229/192
+     - 1,832
+     - 1.06 h
+     - 13.8 GB
      - pass
    * - ``rpa_merge_wb``
-     - 39,790
-     - 10,778
-     - 45.0%
-     - +201.3
-     - +543.9
-     - +83.3
-     - +32.5
+     - 38,716
+     - -
+     - -
+     - +153.2
+     - +530.5
+     - +78.2
+     - +34.5
      - 0
      - 0
-     - 175/204/237/207
-     - 5,378
-     - 1.11 h
-     - 11.7 GB
+     - 182/204/231/220
+     - 5,341
+     - 0.87 h
+     - 9.8 GB
      - pass
 
 Every row but the reader's passes, with the partner latency range of the
@@ -1123,7 +1122,7 @@ before), where they had blocked global routing. What is left is mostly BC
 hold at the outputs of the units with short trees, as described under
 Constraints.
 
-- KV read engine, this revision. The tap cell rule removed the row
+- KV read engine, revision a8038b5. The tap cell rule removed the row
   slivers between the macros, and the final report ran both IR-drop
   analyses (3.5 mV worst on VDD, 3.7 mV on VSS). Setup and WC hold pass,
   the flip-flop insertion delays are within 5 ps of the earlier run, and
@@ -1143,34 +1142,28 @@ Constraints.
   repair and stopped at the resizer's cap of 20% new buffers (7,030), with
   the worst slack of its hold repair stuck at -115.3 ps on the R data
   register ``r_data_q[147]``. Neither setting was kept.
-- Command front end, this revision. The first clock tree synthesis
+- Command front end, revision a8038b5. The first clock tree synthesis
   stopped at the resizer's buffer cap (see the settings). The second, from
   the same placement with the cap at 40%, passes with 1,995 hold buffers
   against 1,969 before.
-- Score unit at 32 lanes, this revision. Its detailed router ran on three
-  threads beside the page walker's and the value accumulator's layouts and
-  went from 9,994 violations after its first pass to none after the
-  seventh, with 13.8 GB at peak (15.7 GB on eight threads in the earlier
-  run). WC setup rose from +69.5 to +99.4 ps and is still the tightest of
-  the units whose repair aims at zero. Its worst IR drop, 13.2 mV, is the
-  largest of the units.
-- Page walker, this revision. It passes as before, with 2,475 router
+- Score unit at 32 lanes, this revision, with the fixed-point scale path.
+  It has 7,936 more cells than with the FP32 score (55,116), and WC setup
+  fell from +99.4 to +75.6 ps, still the tightest of the units whose
+  repair aims at zero. BC hold ends at +5.5 ps. Its worst IR drop, 21.8
+  mV, is the largest of the units.
+- Page walker, revision a8038b5. It passes as before, with 2,475 router
   violations after the first pass and none after the fourth, and BC hold
   rose from +6.7 to +9.4 ps.
-- Softmax, this revision, with the skid module. It passes with the
-  least BC hold margin of the units, +1.7 ps, and WC setup rose from
-  +144.2 to +202.7 ps. IR drop is 1.6 mV at worst. Its run was paused for
-  30 minutes while the reader's detailed router needed the memory, and
-  the run time of 2.81 hours includes that pause.
-- Merge and write-back. The first run, at the 40 ps hold margin, routed
-  cleanly (8,076 violations after the first pass, none at the end) and
-  met setup at both corners and hold at WC, but ended at -3.6 ps of hold
-  at BC (four endpoints, -7.2 ps in total). All four are bits of
-  ``acc_adata``, launched by the entries of the partial link's skid
-  buffer and passed through one mux to the port, and they had lost at
-  least 43 ps against the 40 ps that global routing left them. The second
-  run repaired hold to 70 ps for this unit only and passes, with 5,378
-  hold buffers against 1,891 in the first run.
+- Softmax, this revision, with its page buffer in two macros and hold
+  repaired to 50 ps with up to 30% new buffers. A first run at 60 ps
+  stopped in clock tree synthesis at the default cap of 20% new buffers
+  (6,976). The second passes with 5,641 hold buffers and +9.8 ps of BC
+  hold, against +1.7 ps at the 40 ps margin on the previous RTL.
+- Merge and write-back, revision a8038b5. At the 70 ps hold margin it
+  passes with 5,341 hold buffers and +34.5 ps of BC hold, in 0.87 hours
+  and 9.8 GB. An earlier layout at the 40 ps margin had ended at -3.6 ps
+  of BC hold on four bits of ``acc_adata``, launched by the entries of the
+  partial link's skid buffer and passed through one mux to the port.
 - Value accumulator at 32 lanes. The first run, with setup repaired to
   zero, routed cleanly and met hold at both corners, but ended 3.4 ps
   short of setup at WC on one endpoint. The path runs from a group

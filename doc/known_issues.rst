@@ -31,15 +31,31 @@ needs every feature and no known data corruption or hang.
        register ``r_data_q[147]``, and the run stopped. Both settings were taken back. A
        margin between 40 and 70 ps with a raised buffer cap, as the front
        end has, is the next attempt (see the item on thin BC hold below).
-   * - Layouts of this revision are incomplete
-     - The merge and write-back unit (skid module, W channel rule) and
-       the value accumulator (front paths) changed after their layouts, and
-       their rows in the README are of revision dd813b7. Their layouts on
-       this revision were started beside other layouts and stopped in
-       detailed routing before they finished. The full-width arrays, which
-       must run alone on the machine, have not been taken through global
-       routing (``make pnr-full-rpa_score_unit``, ``make
-       pnr-full-rpa_value_acc``).
+   * - Layouts and netlist checks of this revision are incomplete
+     - The full-width arrays, which must run alone on the machine, have
+       not been taken through global routing (``make
+       pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``).
+       ``make gate`` was not run on the netlist of this revision, because
+       its two simulator builds need about 4 GB each beside a layout of 15
+       GB, and it last passed on revision a8038b5.
+   * - Value accumulator not laid out on this revision
+     - Its row in the README is of revision a8038b5 (pass), before the
+       24-bit probability widened the lane products. The layout of this
+       revision was in detailed routing when the revision was committed,
+       after a first run was stopped by the memory limit of the machine
+       beside the softmax's layout.
+   * - Setup margin before placement missed
+     - ``make synth`` gives +179 ps of worst setup slack against the 222 ps
+       margin, in the value accumulator's lane product (a probability
+       significand register, the radix-4 select of 128 lanes and a 28-bit
+       ripple sum), and +216 ps in the score unit's lane tree. Widening the
+       probability to 24 bits took the lane product from +292 ps. An adder
+       of its own for the triple of P did not move it (+174 ps before,
+       +179 ps after), because the path runs from the fanout of the
+       significand register itself. Copies of the probability register for
+       each block of lanes, as the score array keeps for its flags, are the
+       next attempt. The 32-lane layouts are the measure that counts after
+       placement (layout table).
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
        medians of 162 to 253 ps at WC over the seven units. A tighter pair would need fewer hold
@@ -49,20 +65,23 @@ needs every feature and no known data corruption or hang.
      - Global routing estimates the clock wires slower than they extract,
        so a path from a register to an output port loses 30 to 45 ps of
        hold slack at BC after extraction, and nothing repairs hold after
-       detailed routing. The units that pass end between +1.7 and +15.6 ps
-       of BC hold at a 40 ps repair margin, the KV read engine of this
-       revision ends at -6.0 ps, and the merge and write-back unit needed
-       a 70 ps margin after its first layout ended at -3.6 ps. A
+       detailed routing. The units that pass at a 40 ps repair margin end
+       between +5.5 and +15.6 ps of BC hold, the KV read engine ends at
+       -6.0 ps, the softmax ends at +9.8 ps at a 50 ps margin, and the
+       merge and write-back unit needed a 70 ps margin after its first
+       layout ended at -3.6 ps. A
        hold repair on the extracted parasitics after routing, which the
        flow does not run, would remove the dependence on the margin. One
        larger hold margin for every unit would also replace the merge and
        write-back unit's own setting (and a setup margin the value
        accumulator's), but needs every layout run again.
-   * - Merge and write-back over its area allocation
-     - 3,374 um2 in ``make synth`` against the 3,300 um2 of our own split,
-       because of the skid buffer of the partial link and the job field
-       copies that took the unit's paths from port to port away. The
-       design is 45,004 um2 against 50,000.
+   * - Three units over their area allocations
+     - In ``make synth`` the value accumulator has 19,144 um2 against the
+       18,500 um2 of our own split, the softmax 3,818 against 3,450 and the
+       merge and write-back unit 3,397 against 3,300. The first two grew
+       with the 24-bit probability, the third with the skid buffer of the
+       partial link and the job field copies. The design is 48,239 um2
+       against 50,000.
    * - Gate-level checks are zero-delay on one engine and one seed
      - ``make gate`` runs seven jobs of every kind on the synthesized
        netlist and a reset from an unknown state, both zero-delay without
@@ -76,14 +95,16 @@ needs every feature and no known data corruption or hang.
        caught.
    * - Accuracy bound has no guarantee for arbitrary cancellation
      - The error of an output element is the per-token error of its
-       probabilities and scores times its cancellation ratio. At ratios
-       above about 10^5 the FP32 rounding of the score alone can reach 4
-       BF16 ulp, whatever the probability width. The random suites of
-       ``make test`` pass the bound, but a vector set rich in such elements
-       would not. The long form of ``top-numerics_extremes``
-       (``+SWEEP=400``, seed 10) has one: a job with a subnormal key scale
-       whose float64 output element is exactly 0.0, where the engine writes
-       -8.3e-7 and the bit-exact model agrees with it.
+       probabilities times its cancellation ratio, and the FP32 page sums
+       and accumulators round at 2^-24 whatever the probability width. The
+       accuracy tests pass the bound with a worst element of 2.11 BF16 ulp
+       at a ratio of 1.9e5, but an element with a larger ratio can land
+       beyond 4 ulp. An element whose float64 value is exactly zero has an
+       infinite ratio: ``top-numerics_extremes`` (seed 61) has one in its
+       job with subnormal queries, where tiny scores of both signs floor
+       to 0 and -2^-24 and the engine writes -4.7e-11, as the bit-exact
+       model does. The float64 check of that test is on the
+       known-failures list for this element.
    * - Proofs of the bus masters and the front end have limits
      - The AR side proof runs the issue stage with a reorder buffer of 4
        slots and 2 IDs, so the bound of 32 outstanding bursts and 8 IDs is

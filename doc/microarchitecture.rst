@@ -219,7 +219,8 @@ d = 64) and copied over when the head's first row reaches the multiply
 stage, so a head change is free from 5 attended rows at FP8 and from 3 at
 BF16. The query register holds BF16 elements in lane order: at FP8 lane l
 takes element l, and at BF16 lane pair p takes elements p and 64 + p. A row
-then passes six stages from its staging read to its raw score:
+then passes four stages from its staging read to its exact sum, and five
+more to its score:
 
 - Stage 1 forms the exponent sum of every lane from the key row and the
   query exponent fields, and registers the maximum of each group of four lanes
@@ -236,13 +237,20 @@ then passes six stages from its staging read to its raw score:
   product to Emax and compress each half of the array to fourteen carry-save
   rows, which are registered with the count of negative lanes.
 - At FP8 with d = 64 each half of the array serves one head of the pair.
-  Each half then has its own Emax, and the halves are summed and rounded
+  Each half then has its own Emax, and the halves are summed and scaled
   apart.
 - Stage 4 adds the correction row, joins the halves (and the two reads of
-  a long row) and forms the exact sum.
-- N1 takes the magnitude of the sum and normalizes it, and N2 aligns
-  subnormals, rounds once to FP32 and registers the raw score for the
-  scale multiplier.
+  a long row) and forms the exact sum, 39 bits in two's complement.
+- Each half then has its own scale path. S1 forms the product of the sum
+  and the 32-bit job constant C_sig as 33 carry-save rows, with the right
+  shift that Emax and the K_SCALE exponent give. S2 and S3 add the low and
+  the high half of the 71-bit product, S4 shifts it arithmetically onto the
+  2^-24 grid (which is the floor) and flags a result out of range, and S5
+  saturates it and applies NaN and the infinities.
+
+C_sig itself is formed in the scale path of half 0 before the job's first
+row issues, as the product of the K_SCALE significand and c_d shifted by
+24, so the unit has no separate constant multiplier.
 
 The K page item is taken from registered copies one cycle after it
 appears, which costs one cycle a page (129 cycles a page at FP8, d = 128,

@@ -321,9 +321,39 @@ infinities or zeros where float64 attention gives a weighted average.
 
 The error of an output element is the per-token error of its probabilities
 times the cancellation ratio ``sum |p v| / |sum p v|`` of the element. A
-16-bit probability with a 2^-16 step of X had a per-token error near 2^-15,
-and random jobs then put elements with a ratio above about 7,000 beyond 4
-ulp. With 22 bits for both, the probability error falls to the level of the
-FP32 rounding of the score (2^-24 of its magnitude), which no probability
-width removes. An element whose ratio is large enough can therefore still
-land beyond 4 ulp.
+score is exact but for the floor to 2^-24, which moves its probability by
+less than 2^-24.5, and the probability lies within 2^-23.5 of
+``2^(X / 2^24)``. The FP32 page sums and accumulators then add their own
+rounding. The accuracy tests measure the bound on jobs chosen for large
+ratios:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - elements
+     - within 2 ulp
+     - beyond 4 ulp
+     - worst element
+   * - ``top-accuracy_recipe``
+     - 64
+     - all
+     - none
+     - 0.50 ulp at a ratio of 1.6
+   * - ``top-accuracy_gaussian``
+     - 14,080
+     - all but one
+     - none
+     - 2.11 ulp at a ratio of 1.9e5
+   * - ``top-accuracy_channel``
+     - 25,600
+     - all
+     - none
+     - 0.50 ulp at a ratio of 3.3
+
+An element whose ratio is large enough can still land beyond 4 ulp,
+because the FP32 page sums and accumulators round at 2^-24 whatever the
+probability width. The extreme case is an element whose
+float64 value is exactly zero while its tokens carry scores of both signs
+that are far below 2^-24: the floor gives them probabilities that differ
+in the last bit, and the engine writes a small non-zero value.

@@ -223,13 +223,27 @@ Top-level tests
        back on both copies, with the queue full and descriptor errors in
        between
    * - ``top-numerics_extremes``
-     - NaN and infinity in masked rows of read pages, scores that overflow
-       after scaling, fully masked pages, the saturated running maximum,
+     - NaN and infinity in masked rows of read pages, scores at both
+       saturation limits, infinite and NaN keys that poison or mask a
+       score, fully masked pages, the saturated running maximum,
        scales of zero, subnormal, infinite and NaN, all-zero and subnormal
        queries, E4M3 NaN codes, single-token jobs checked against one
        rounding alone, merges of 16 records with empty, poisoned and widely
        spread maxima, splits at tokens that are not a multiple of 16 with
        their own scatter per piece, and a random sweep (``+SWEEP=N``)
+   * - ``top-accuracy_recipe``
+     - one normalized 12-token BF16 job built from a linear congruential
+       recipe (seed 9019, elements multiples of 1/64, K_SCALE 12), whose
+       element 22 cancels to a ratio of 5.5e4
+   * - ``top-accuracy_gaussian``
+     - normalized BF16 jobs at d = 64, G = 1, 16 to 215 tokens, integer
+       K_SCALE from 4 to 16, query, keys and values from N(0, 1): jobs 0
+       to 199 of the generator and 21 listed jobs that hold elements beyond
+       2 ulp when scores are rounded to FP32
+   * - ``top-accuracy_channel``
+     - 400 normalized BF16 jobs whose key element 0 is 32 and query element
+       0 is 1, so that every score sits near 64 with a spread of a few
+       units, as a key cache with one outlier channel gives
    * - ``top-split_merge``
      - split on two copies, merges of 1 to 16 records on either copy,
        window masking every score
@@ -566,12 +580,13 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs, one line each,
 drawn by ``dv/mutants/draw.py`` across the seven units, half of them in
-control logic. Draws 1 to 4 hold 30 rows over every unit, after the rows
-whose line is gone were pruned, and later draws only add rows. Draws 5
-to 8 took two rows each from the file that one of the bus or front-end
+control logic. Draws 1 to 4 and 9 hold 30 rows over every unit, after the
+rows whose line is gone were pruned, and later draws only add rows. Draws
+5 to 8 took two rows each from the file that one of the bus or front-end
 proofs covers (``rpa_wb_axi``, ``rpa_kv_reader_issue``,
 ``rpa_cmd_frontend_regs`` and ``rpa_cmd_frontend``), and their rows name
-that proof's target. ``make mutants`` applies each one to a copy of the
+that proof's target. Draw 9 took two rows from the score scale path and
+the softmax exponential (``rpa_score_scale`` and ``rpa_softmax_exp``). ``make mutants`` applies each one to a copy of the
 tree and runs the test named in its row. A mutant that builds and passes
 its test is a survivor and fails the target, unless it is proved
 equivalent or is one of at most two waivers in ``dv/mutants/waivers.tsv``.

@@ -37,9 +37,11 @@ a long sequence can be split across several copies of the engine.
 
 - One KV head per job, shared by 1 to 8 query heads; head dimension 64 or 128.
 - FP8 (E4M3) or BF16 keys and values, BF16 queries, FP32 accumulation, BF16
-  output. Every dot product is an exact aligned fixed-point sum rounded once.
+  output. Every dot product is an exact aligned fixed-point sum rounded once,
+  and a score is kept in fixed point with 24 fraction bits.
 - Online softmax in base 2 with an integer running maximum, so every rescale
-  is an exact power of two. NaN and infinity follow one rule in every unit.
+  is an exact power of two, and 24-bit probabilities from a table and a cubic
+  polynomial. NaN and infinity follow one rule in every unit.
 - Block table read ahead of use; token ranges and sliding windows may start
   and end inside a page; two table entries may name one physical page.
 - One 256-bit AXI4 read port with up to 32 bursts in flight on 8 IDs, and a
@@ -111,12 +113,12 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.38% | `make top-perf_mult` |
 | score multipliers busy, FP8, d = 64, G = 8 | none | 88.34% (first version 87.7%) | `make top-perf_mult` |
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
-| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% of the checked jobs | `make top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-error_reset_read top-error_reset_write top-error_reset_irq top-error_reset_descriptor top-bus_edges top-numerics_extremes top-rules` |
-| output elements beyond 4 BF16 ulp | none | none | same |
-| standard-cell area, macros excluded | under 50,000 um2 | 45,004 um2 | `make synth` |
-| worst setup slack at the slow corner, before placement | at least 222 ps | +273 ps | `make synth` |
+| output elements within 2 BF16 ulp of float64 | at least 99.9% | 99.993% in `top-accuracy_gaussian` (one element at 2.11 ulp) and 99.986% in `top-numerics_extremes` (the element below), 100% in every other test | `make top-accuracy_recipe top-accuracy_gaussian top-accuracy_channel top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-error_reset_read top-error_reset_write top-error_reset_irq top-error_reset_descriptor top-bus_edges top-numerics_extremes top-rules` |
+| output elements beyond 4 BF16 ulp | none | not met: one, in `top-numerics_extremes`, whose float64 value is exactly zero (Raipur-ATTN known issues, accuracy bound) | same |
+| standard-cell area, macros excluded | under 50,000 um2 | 48,239 um2 | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | not met: +179 ps (value accumulator lane product), +216 ps in the score unit, see known issues | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the front end, the page walker, the score unit and the softmax pass, the KV read engine misses BC hold by 6.0 ps, and the value accumulator and merge and write-back rows are of revision dd813b7 (table below) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met on this revision: the score unit, the softmax, the front end, the page walker and the merge and write-back unit pass, the KV read engine misses BC hold by 6.0 ps, and the value accumulator's row is of a8038b5, before the 24-bit probability (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal-rob` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal-stage` |
 | AR channel rules, burst shape, outstanding bound, slot ownership, `rready` | proof | unbounded proofs pass (issue stage with 4 slots and 2 IDs; reset rules on the full reader) | `make formal-ar` |
@@ -125,8 +127,8 @@ are needed; `.ci/run` installs the Python package.
 | descriptor queue count, refusal at 16, no descriptor lost, duplicated or reordered, merge order | proof | unbounded proofs pass, with a bounded check to depth 20 | `make formal-queue` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 37 of 38 killed, 1 waived (M26) | `make mutants` |
-| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,710 cycles; Verilator build 866 s, 3.7 GB; run 9 s) | `make gate` |
-| control outputs and registers after a reset from an unknown state, netlist | pass | pass after 132 cycles (Icarus build 243 s, 4.5 GB; run 49 s, 1.6 GB) | `make gate` |
+| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | not run on this revision; on a8038b5 pass (7 jobs, 7,710 cycles; Verilator build 866 s, 3.7 GB; run 9 s) | `make gate` |
+| control outputs and registers after a reset from an unknown state, netlist | pass | not run on this revision; on a8038b5 pass after 132 cycles (Icarus build 243 s, 4.5 GB; run 49 s, 1.6 GB) | `make gate` |
 
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
@@ -144,19 +146,18 @@ flip-flops, which the partner latency range of the constraints (150 to
 280 ps) must bracket. A unit passes when every net is routed, the detailed
 router leaves no violation, no setup or hold slack is negative at WC or
 BC, and the final report ran extraction and the IR-drop analysis of both
-supply nets. The rows marked dd813b7 are those of that revision's README,
-laid out on its RTL and settings before the tap cell rule of the
-floorplan, and stand until their units are laid out again.
+supply nets. A row marked a8038b5 is of that revision, and the unit's RTL
+and settings are those of this one unless the row says otherwise.
 
 | unit | revision | cells | setup WC / BC | hold WC / BC | clock median | hold buffers | result | make target |
 |---|---|---|---|---|---|---|---|---|
-| command front end | this one | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
-| page walker | this one | 15,135 | +544.9 / +960.1 | +54.9 / +9.4 | 162 | 1,492 | pass | `make pnr-rpa_page_walker` |
-| KV read engine | this one | 40,039 | +411.1 / +610.6 | +54.1 / -6.0 | 253 | 4,907 | fail (BC hold at `partial_data[127]`) | `make pnr-rpa_kv_reader` |
-| score unit, 32 lanes | this one | 55,116 | +99.4 / +454.8 | +51.5 / +12.8 | 193 | 1,816 | pass | `make pnr-rpa_score_unit` |
-| softmax | this one | 33,890 | +202.7 / +989.0 | +54.2 / +1.7 | 201 | 4,181 | pass | `make pnr-rpa_softmax` |
-| value accumulator, 32 lanes | dd813b7, RTL since changed (front) | 54,691 | +36.7 / +430.3 | +47.3 / +10.3 | 198 | 1,411 | pass | `make pnr-rpa_value_acc` |
-| merge and write-back | dd813b7, RTL since changed (skid module, W channel) | 39,790 | +201.3 / +543.9 | +83.3 / +32.5 | 204 | 5,378 | pass | `make pnr-rpa_merge_wb` |
+| command front end | a8038b5 | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
+| page walker | a8038b5 | 15,135 | +544.9 / +960.1 | +54.9 / +9.4 | 162 | 1,492 | pass | `make pnr-rpa_page_walker` |
+| KV read engine | a8038b5 | 40,039 | +411.1 / +610.6 | +54.1 / -6.0 | 253 | 4,907 | fail (BC hold at `partial_data[127]`) | `make pnr-rpa_kv_reader` |
+| score unit, 32 lanes | this one | 63,052 | +75.6 / +450.9 | +50.3 / +5.5 | 202 | 2,350 | pass | `make pnr-rpa_score_unit` |
+| softmax | this one | 40,516 | +170.9 / +933.9 | +71.9 / +9.8 | 195 | 5,641 | pass | `make pnr-rpa_softmax` |
+| value accumulator, 32 lanes | a8038b5, RTL since changed (24-bit probability) | 53,458 | +41.2 / +490.9 | +42.5 / +12.2 | 202 | 1,832 | pass | `make pnr-rpa_value_acc` |
+| merge and write-back | a8038b5 | 38,716 | +153.2 / +530.5 | +78.2 / +34.5 | 204 | 5,341 | pass | `make pnr-rpa_merge_wb` |
 
 ## Known issues
 
