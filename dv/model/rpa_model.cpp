@@ -28,7 +28,6 @@ constexpr uint32_t kPageFrac = 4;
 constexpr int64_t kScoreMax = (int64_t{1} << (kScoreWidth - 1)) - 1;
 constexpr int64_t kScoreMin = -(int64_t{1} << (kScoreWidth - 1));
 constexpr int kRemainderBits = 18;
-constexpr int kProbSigBits = 24;
 constexpr int kTableFracBits = 27;
 constexpr int32_t kProbExpOffset = kProbSigBits - 1;
 constexpr uint64_t kProbSigMax = (uint64_t{1} << kProbSigBits) - 1;

@@ -103,6 +103,7 @@ struct Score {
 
 constexpr int kScoreFracBits = 24;
 constexpr int kScoreWidth = 41;
+constexpr int kProbSigBits = 24;
 
 // Job constant C = (-1)^sign * sig * 2^exp, or NaN or an infinity of that sign when K_SCALE is.
 struct ScoreConstant {

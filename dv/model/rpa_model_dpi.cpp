@@ -7,7 +7,7 @@ namespace {
 
 constexpr uint32_t kPageTokens = 16;
 constexpr uint32_t kMaxDim = 128;
-constexpr uint32_t kProbSigBits = 24;
+constexpr uint32_t kProbSigBits = rpa::kProbSigBits;
 constexpr uint32_t kProbExpBits = 8;
 constexpr uint32_t kProbBits = 1 + kProbExpBits + kProbSigBits;  // zero, nexp, sig
 constexpr uint32_t kLaneSigBits = 32;
