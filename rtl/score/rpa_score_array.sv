@@ -137,13 +137,16 @@ module rpa_score_array
   // FLAG COPIES
   // Each lane group has its own copies of the mode and row flags, loaded from
   // the same inputs as the flags they replace, so that no copy drives more than
-  // about 32 loads. The blocks carry keep because yosys merges flip-flops that
-  // share a D input.
+  // about 32 loads. A pair's significand selects, which the partial products of
+  // its multipliers absorb, take a format flag copy of their own, so that the
+  // buffer tree of the pair's other loads stays off the multipliers. The blocks
+  // carry keep because yosys merges flip-flops that share a D input.
   logic [FlagGroups-1:0] token_swap_1;
   logic [FlagGroups-1:0] bf16_1;
   logic [FlagGroups-1:0] long_row_x;
   logic [NumBlocks-1:0] second_half_1;
   logic [NumPairs-1:0] bf16_3;
+  logic [NumPairs-1:0] sig_bf16_3;
   logic [NumPairs-1:0] second_half_3;
   logic odd_token_d;
   logic second_half_d;
@@ -186,6 +189,7 @@ module rpa_score_array
     (* keep *)
     always_ff @(posedge clk) begin
       bf16_3[pair]         <= job_bf16;
+      sig_bf16_3[pair]     <= job_bf16;
       second_half_3[pair]  <= second_half_3_d;
       query_use_next[pair] <= use_next_d;
     end
@@ -272,6 +276,7 @@ module rpa_score_array
   ) u_lanes (
       .clk         (clk),
       .bf16        (bf16_3),
+      .sig_bf16    (sig_bf16_3),
       .second_half (second_half_3),
       .key_row     (key_3),
       .query_row   (query_row),

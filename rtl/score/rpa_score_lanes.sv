@@ -18,6 +18,7 @@ module rpa_score_lanes
 ) (
     input  logic                                                clk,
     input  logic [ NumPairs-1:0]                                bf16,
+    input  logic [ NumPairs-1:0]                                sig_bf16,  // copy of bf16 for the multiplier operands
     input  logic [ NumPairs-1:0]                                second_half,
     input  logic [  RowBits-1:0]                                key_row,
     input  logic [QueryBits-1:0]                                query_row,
@@ -164,9 +165,9 @@ module rpa_score_lanes
     logic [NarrowWidth-1:0] odd_product;
     logic [ProdWidth-1:0] prod[2];
 
-    assign even_nibble = bf16[pair] ? kb_sig[7:4] : ke_sig[7:4];
-    assign odd_nibble = bf16[pair] ? kb_sig[3:0] : ko_sig[7:4];
-    assign odd_query_sig = bf16[pair] ? pair_sig : odd_sig;
+    assign even_nibble = sig_bf16[pair] ? kb_sig[7:4] : ke_sig[7:4];
+    assign odd_nibble = sig_bf16[pair] ? kb_sig[3:0] : ko_sig[7:4];
+    assign odd_query_sig = sig_bf16[pair] ? pair_sig : odd_sig;
     assign even_product = pair_sig * even_nibble;
     assign odd_product = odd_query_sig * odd_nibble;
     assign prod[0] = bf16[pair] ? {even_product, NibbleWidth'(0)} + ProdWidth'(odd_product)
