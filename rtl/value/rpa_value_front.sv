@@ -158,15 +158,24 @@ module rpa_value_front
 
   // LANE PRODUCTS
   // Probability times a 4-bit significand as two radix-4 rows picked from P, 2P and
-  // 3P. A token that is not live gives a zero product.
+  // 3P. A token that is not live gives a zero product. The two rows are added by a
+  // carry-select adder: the low part ripples from bit 0, and the top SelectWidth bits
+  // ripple twice, for a carry in of 0 and of 1, while the low part settles; its carry
+  // out picks one. One ripple over the whole width took 1.4 ns of the 2.2 ns cycle.
+  localparam int unsigned SelectWidth = 8;
+  localparam int unsigned LowWidth = ProductWidth - SelectWidth;
+
   logic [PageTokens-1:0][Bytes-1:0][ProductWidth-1:0] product_d;
 
   for (genvar token = 0; token < PageTokens; token++) begin : g_product_token
     for (genvar lane = 0; lane < Bytes; lane++) begin : g_product_lane
       logic [1:0][MultipleWidth-1:0] row;
-      // The product is below 15 * 2^24, so the carry out of the sum is always clear.
+      logic [ProductWidth-1:0] addend_low;
+      logic [ProductWidth-1:0] addend_high;
+      logic [LowWidth:0] low_total;
+      // The product is below 15 * 2^24, so the carry out of the top part is always clear.
       /* verilator lint_off UNUSEDSIGNAL */
-      logic [ProductWidth:0] total;
+      logic [1:0][SelectWidth:0] high_total;
       /* verilator lint_on UNUSEDSIGNAL */
 
       for (genvar digit = 0; digit < 2; digit++) begin : g_row
@@ -178,16 +187,38 @@ module rpa_value_front
             | ({MultipleWidth{live[token] && (value == 2'd3)}} & multiple3[token]);
       end
 
+      assign addend_low  = ProductWidth'(row[0]);
+      assign addend_high = {row[1], 2'b00};
+
       rpa_value_ripple #(
-          .Width(ProductWidth)
-      ) u_product (
-          .a       (ProductWidth'(row[0])),
-          .b       ({row[1], 2'b00}),
+          .Width(LowWidth)
+      ) u_low (
+          .a       (addend_low[LowWidth-1:0]),
+          .b       (addend_high[LowWidth-1:0]),
           .carry_in(1'b0),
-          .sum     (total)
+          .sum     (low_total)
       );
 
-      assign product_d[token][lane] = total[ProductWidth-1:0];
+      for (genvar carry = 0; carry < 2; carry++) begin : g_high
+        rpa_value_ripple #(
+            .Width(SelectWidth)
+        ) u_high (
+            .a       (addend_low[ProductWidth-1:LowWidth]),
+            .b       (addend_high[ProductWidth-1:LowWidth]),
+            .carry_in(carry == 1),
+            .sum     (high_total[carry])
+        );
+      end
+
+      // The select is written as AND-OR gates, because yosys moves a multiplexer
+      // between two adders into the carry chain and rebuilds the single ripple.
+      logic low_carry;
+      assign low_carry = low_total[LowWidth];
+      assign product_d[token][lane] = {
+        (high_total[1][SelectWidth-1:0] & {SelectWidth{low_carry}})
+            | (high_total[0][SelectWidth-1:0] & {SelectWidth{!low_carry}}),
+        low_total[LowWidth-1:0]
+      };
     end
   end
 
