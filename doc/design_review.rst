@@ -541,3 +541,14 @@ text, and worked the cases below through them.
      - The synthesis report exits non-zero on a missed area or margin of
        the full design.
      - ``make synth``
+   * - N4
+     - With the 24-bit probability, ``make synth`` missed the 222 ps setup
+       margin: +179 ps in the value accumulator, where the lane product
+       summed its two radix-4 rows in a ripple of 23 carry stages, and
+       +216 ps in the score lanes, where a pair's format flag reached the
+       significand selects of its multipliers through six buffers.
+     - medium
+     - A carry-select lane product adder (top 8 bits rippled for both
+       carries, picked by AND-OR gates), and a format flag copy per lane
+       pair for the multiplier operand selects. No stage or cycle was added.
+     - ``make synth``, ``make unit-value unit-score``

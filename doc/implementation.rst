@@ -193,74 +193,75 @@ synthesis, before the units were rebuilt for area.
      - previous
      - first version
    * - ``rpa_cmd_frontend``
-     - 6,928
-     - 801
+     - 6,883
+     - 796
      - 278
      - 850
      - 796
      - 737
    * - ``rpa_page_walker``
-     - 12,368
-     - 1,461
+     - 12,293
+     - 1,453
      - 472
      - 1,700
      - 1,453
      - 1,620
    * - ``rpa_kv_reader``
-     - 25,158
-     - 3,159
+     - 25,282
+     - 3,179
      - 1,366
      - 3,250
      - 3,179
      - 4,117
    * - ``rpa_score_unit``
-     - 154,577
-     - 16,459
-     - 2,910
+     - 154,184
+     - 16,452
+     - 2,929
      - 17,500
      - 14,904
      - 33,820
    * - ``rpa_softmax``
-     - 33,604
-     - 3,818
+     - 33,711
+     - 3,827
      - 861
      - 3,450
      - 3,262
      - 5,058
    * - ``rpa_value_acc``
-     - 180,177
-     - 19,144
+     - 182,649
+     - 19,486
      - 3,008
      - 18,500
      - 18,037
      - 43,313
    * - ``rpa_merge_wb``
-     - 32,284
-     - 3,397
+     - 32,147
+     - 3,385
      - 584
      - 3,300
      - 3,374
      - 14,911
    * - total
-     - 445,097
-     - 48,239
-     - 9,479
+     - 447,150
+     - 48,577
+     - 9,498
      - 50,000
      - 45,004
      - 103,577
 
-The design is 1,761 um2 (4%) under the budget. The score unit grew by
-1,555 um2 with its wider alignment and fixed-point scale path, the softmax
-by 556 um2 with the 24-bit probability step, and the value accumulator by
-1,107 um2 with its wider lane products. The value accumulator (644 um2), the softmax (368
-um2) and the merge and write-back unit (97 um2) are over their own
-allocations, and the other units are within theirs. Setup at the slow
-corner, before placement, misses the 222 ps margin: the worst data path
-is +179 ps in the value accumulator, from a probability significand
-register through the radix-4 select of a lane product and its ripple sum
-into the product register, and the score unit's worst is +216 ps, from a
-format flag copy into the carry-save rows of the lanes, whose aligned
-products are 31 bits wide. These figures have no wire parasitics, an ideal clock and the 20 ps setup
+The design is 1,423 um2 (3%) under the budget. The score unit grew by
+1,548 um2 with its wider alignment and fixed-point scale path, the softmax
+by 565 um2 with the 24-bit probability step, and the value accumulator by
+1,449 um2 with its wider lane products and their carry-select adders. The
+value accumulator (986 um2), the softmax (377 um2) and the merge and
+write-back unit (85 um2) are over their own allocations, and the other
+units are within theirs. Setup at the slow corner, before placement, meets
+the 222 ps margin: the worst data path is +276 ps in the score unit, from
+a second-half flag copy into the carry-save rows of the lanes, whose
+aligned products are 31 bits wide, and the value accumulator's worst is
++363 ps, from a probability significand register through the radix-4
+select of a lane product and its carry-select sum into the product
+register. These figures have no wire parasitics, an ideal clock and the 20 ps setup
 uncertainty of the SDC.
 
 ``make synth-unit`` gives each unit alone in its wrapper, where every port
@@ -298,9 +299,9 @@ their full-width figures are those of ``make synth`` above.
      - +577
    * - ``rpa_score_unit``
      - 32
-     - 57,961
-     - 6,195
-     - +247
+     - 58,766
+     - 6,268
+     - +250
    * - ``rpa_softmax``
      - 
      - 33,620
@@ -308,9 +309,9 @@ their full-width figures are those of ``make synth`` above.
      - +559
    * - ``rpa_value_acc``
      - 32
-     - 52,850
-     - 5,638
-     - -100 (port), +244 (internal)
+     - 53,468
+     - 5,721
+     - -73 (port), +469 (internal)
    * - ``rpa_merge_wb``
      - 
      - 32,245
@@ -325,7 +326,10 @@ register, and the path is met there. The merge and write-back unit is
 partial link and the job field copies added 353 um2.
 
 The score array holds its own registered copies of the format flags, one
-per group of two to four lanes, and of the Emax of each 16-lane block. Each
+per group of two to four lanes, and of the Emax of each 16-lane block. A
+lane pair has a second format flag copy for the significand selects in
+front of its multipliers, so that the buffer tree of the flag's other loads
+does not lie on the path through the multipliers. Each
 copy is an ``always_ff`` marked ``keep``, because Yosys would otherwise
 merge flip-flops with the same input back into one. Without the copies ABC
 buffered each flag as a chain of about 25 buffers to its hundreds of loads,
@@ -631,36 +635,36 @@ The ten worst paths with distinct start and end registers, from the
    * - slack
      - depth
      - from, to
-   * - +273
-     - 44
+   * - +276
+     - 48
      - score second-half flag copy to a lane tree row (``rpa_score_lanes.sv``)
-   * - +292
-     - 53
+   * - +363
+     - 46
      - value accumulator lane multiple to its product (``rpa_value_front.sv``)
-   * - +362
-     - 44
-     - write-back lane operand to its aligned product (``rpa_wb_lanes.sv``)
-   * - +383
+   * - +393
      - 41
      - score negative-lane count to the exact sum (``rpa_score_array.sv``)
-   * - +393
+   * - +420
+     - 40
+     - write-back lane operand to its aligned product (``rpa_wb_lanes.sv``)
+   * - +453
      - 41
-     - score constant injection to the scale multiplier sum row (``rpa_fp32_mul.sv``)
-   * - +393
-     - 51
-     - softmax page sum, rounding lane flag to the sum (``rpa_softmax_sum.sv``)
-   * - +394
-     - 13
-     - softmax intake head register to the score skid count (``rpa_skid.sv``)
-   * - +415
-     - 45
-     - value format flag copy to a group reference (``rpa_value_front.sv``)
-   * - +448
-     - 36
-     - softmax exponent offset to its square (``rpa_softmax_exp.sv``)
-   * - +498
-     - 43
+     - value probability register to a group reference (``rpa_value_front.sv``)
+   * - +486
+     - 46
      - value rounding flag to a leading-zero count (``rpa_value_round.sv``)
+   * - +556
+     - 39
+     - score group exponent maximum to an Emax copy (``rpa_score_array.sv``)
+   * - +562
+     - 46
+     - softmax page sum register to its FP32 update (``rpa_fp32_scale_add.sv``)
+   * - +569
+     - 15
+     - score job tag to the row record of the first array stage (``rpa_score_array.sv``)
+   * - +579
+     - 37
+     - value accumulator scale-add operand to its sum (``rpa_fp32_scale_add.sv``)
 
 The front's pack limit path (+223 ps on revision dd813b7) and the group
 reference to an aligned sum (+292 ps there) are no longer among them.
@@ -726,11 +730,15 @@ only one path per start and end register group.
      - 17,885
      - 18,105
 
-The lane product is now the worst path of the front at both sizes. Its 21
-carry stages take about 1.3 ns behind the element decode or the first bits
-of 3P, and a shorter path there needs a faster adder in every lane. The value accumulator has not
-been laid out again, so its layout row and its setup repair margin of 30 ps
-(see Layout) are those of the previous front.
+With the 24-bit probability the lane product sum grew to a ripple of 23
+carry stages, about 1.4 ns of the cycle, and ``make synth`` gave +179 ps
+there. The two radix-4 rows are now added by a carry-select adder: the low
+20 bits ripple, and the top 8 bits ripple twice, once for each carry in,
+and the low part's carry out picks one through AND-OR gates. Written as a
+multiplexer, the select was moved into the carry chain by Yosys and the
+single ripple came back (+166 ps in that run). The select costs about 340
+um2 at 128 lanes and took the lane product to +363 ps in ``make synth``
+and +469 ps in ``make synth-unit UNIT=rpa_value_acc`` at 32 lanes.
 
 Descriptor path
 ---------------

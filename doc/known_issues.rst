@@ -44,18 +44,6 @@ needs every feature and no known data corruption or hang.
        revision was in detailed routing when the revision was committed,
        after a first run was stopped by the memory limit of the machine
        beside the softmax's layout.
-   * - Setup margin before placement missed
-     - ``make synth`` gives +179 ps of worst setup slack against the 222 ps
-       margin, in the value accumulator's lane product (a probability
-       significand register, the radix-4 select of 128 lanes and a 28-bit
-       ripple sum), and +216 ps in the score unit's lane tree. Widening the
-       probability to 24 bits took the lane product from +292 ps. An adder
-       of its own for the triple of P did not move it (+174 ps before,
-       +179 ps after), because the path runs from the fanout of the
-       significand register itself. Copies of the probability register for
-       each block of lanes, as the score array keeps for its flags, are the
-       next attempt. The 32-lane layouts are the measure that counts after
-       placement (layout table).
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
        medians of 162 to 253 ps at WC over the seven units. A tighter pair would need fewer hold
@@ -76,12 +64,13 @@ needs every feature and no known data corruption or hang.
        write-back unit's own setting (and a setup margin the value
        accumulator's), but needs every layout run again.
    * - Three units over their area allocations
-     - In ``make synth`` the value accumulator has 19,144 um2 against the
-       18,500 um2 of our own split, the softmax 3,818 against 3,450 and the
-       merge and write-back unit 3,397 against 3,300. The first two grew
-       with the 24-bit probability, the third with the skid buffer of the
-       partial link and the job field copies. The design is 48,239 um2
-       against 50,000.
+     - In ``make synth`` the value accumulator has 19,486 um2 against the
+       18,500 um2 of our own split, the softmax 3,827 against 3,450 and the
+       merge and write-back unit 3,385 against 3,300. The first two grew
+       with the 24-bit probability, the value accumulator also with the
+       carry-select adders of its lane products, and the third with the
+       skid buffer of the partial link and the job field copies. The design
+       is 48,577 um2 against 50,000.
    * - Gate-level checks are zero-delay on one engine and one seed
      - ``make gate`` runs seven jobs of every kind on the synthesized
        netlist and a reset from an unknown state, both zero-delay without

@@ -288,7 +288,11 @@ head's 16 probabilities in token order, together with a live bit per token
 (attended, not marked zero, non-zero significand) that is formed as the tile
 is read. The next stage decodes the elements, forms the lane products and
 each lane's exponent key, and finds the largest key of each element over the
-16 tokens, which is the element's group reference. A lane takes part in the
+16 tokens, which is the element's group reference. A lane product is the
+probability significand times a 4-bit significand as two radix-4 rows picked
+from P, 2P and 3P, and a carry-select adder sums the rows: the low 20 bits
+ripple from bit 0, and the top 8 bits ripple twice, for a carry in of 0 and
+of 1, while the low part settles. A lane takes part in the
 search only if its token is live and its value is finite and non-zero. The
 NaN and infinity flags come from every attended token. The lane registers
 hold product, key and sign, about 4,600 flip-flops, and four copies of the
