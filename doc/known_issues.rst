@@ -31,13 +31,11 @@ needs every feature and no known data corruption or hang.
        register ``r_data_q[147]``, and the run stopped. Both settings were taken back. A
        margin between 40 and 70 ps with a raised buffer cap, as the front
        end has, is the next attempt (see the item on thin BC hold below).
-   * - Layouts and netlist checks of this revision are incomplete
+   * - Full-width arrays not taken through global routing
      - The full-width arrays, which must run alone on the machine, have
        not been taken through global routing (``make
-       pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``).
-       ``make gate`` was not run on the netlist of this revision, because
-       its two simulator builds need about 4 GB each beside a layout of 15
-       GB, and it last passed on revision a8038b5.
+       pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``). Their
+       layouts are at 32 lanes.
    * - Value accumulator not laid out on this revision
      - Its row in the README is of revision a8038b5 (pass), before the
        24-bit probability widened the lane products. The layout of this
