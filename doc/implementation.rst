@@ -175,7 +175,7 @@ Results
 -------
 
 ``make synth`` with the settings above gave the figures below on this
-revision. The design has 445,097 standard cells and 81 macros. Areas are
+revision. The design has 447,150 standard cells and 81 macros. Areas are
 from the slow-corner Liberty, in um2, macros excluded. The allocation of
 the total is the requirement, and those of the units are our own split of
 it (48,550 um2 in all). The column "previous" is revision a8038b5, with
@@ -982,14 +982,10 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. The score unit and the softmax were laid out on this
-revision. The front end, the page walker, the KV read engine and the merge
-and write-back unit were laid out on revision a8038b5, and their RTL and
-settings have not changed since. The value accumulator's row is also of
-revision a8038b5, before the 24-bit probability widened its lane products.
-Its layout on this revision was in detailed routing (142 violations after
-the third pass) when the revision was committed, after a first run had
-been stopped by the machine's memory limit beside the softmax's layout. The core area
+pnr-<unit>``. The score unit, the softmax and the value accumulator were
+laid out on this revision. The front end, the page walker, the KV read
+engine and the merge and write-back unit were laid out on revision
+a8038b5, and their RTL and settings have not changed since. The core area
 and utilization of the merge and write-back unit's run were not kept. Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
@@ -1062,19 +1058,19 @@ machine shared with other layouts.
      - 14.9 GB
      - fail
    * - ``rpa_score_unit`` (32 lanes)
-     - 63,052
-     - 21,900
+     - 63,753
+     - 22,068
      - 41.0%
-     - +75.6
-     - +450.9
-     - +50.3
-     - +5.5
+     - +88.1
+     - +449.8
+     - +60.9
+     - +8.2
      - 0
      - 0
-     - 176/202/243/228
-     - 2,350
-     - 1.11 h
-     - 15.2 GB
+     - 178/207/237/187
+     - 2,356
+     - 2.01 h
+     - 15.8 GB
      - pass
    * - ``rpa_softmax``
      - 40,516
@@ -1092,20 +1088,20 @@ machine shared with other layouts.
      - 9.6 GB
      - pass
    * - ``rpa_value_acc`` (32 lanes)
-     - 53,458
-     - 19,140
+     - 57,410
+     - 20,339
      - 41.0%
-     - +41.2
-     - +490.9
-     - +42.5
-     - +12.2
+     - +55.3
+     - +447.8
+     - +52.1
+     - -2.3
      - 0
      - 0
-     - 177/202/229/192
-     - 1,832
-     - 1.06 h
-     - 13.8 GB
-     - pass
+     - 179/203/235/178
+     - 1,942
+     - 2.85 h
+     - 15.4 GB
+     - fail
    * - ``rpa_merge_wb``
      - 38,716
      - -
@@ -1122,8 +1118,9 @@ machine shared with other layouts.
      - 9.8 GB
      - pass
 
-Every row but the reader's passes, with the partner latency range of the
-SDC (150 to 280 ps) around the medians (162 to 253 ps at WC). The hold buffers that the
+Every row but those of the reader and the value accumulator passes, with
+the partner latency range of the SDC (150 to 280 ps) around the medians
+(162 to 253 ps at WC). The hold buffers that the
 old constraints needed at every captured input are gone from the page
 walker (1,515 buffers, 5,777 before) and from the reader (4,769, 12,203
 before), where they had blocked global routing. What is left is mostly BC
@@ -1154,11 +1151,12 @@ Constraints.
   stopped at the resizer's buffer cap (see the settings). The second, from
   the same placement with the cap at 40%, passes with 1,995 hold buffers
   against 1,969 before.
-- Score unit at 32 lanes, this revision, with the fixed-point scale path.
-  It has 7,936 more cells than with the FP32 score (55,116), and WC setup
-  fell from +99.4 to +75.6 ps, still the tightest of the units whose
-  repair aims at zero. BC hold ends at +5.5 ps. Its worst IR drop, 21.8
-  mV, is the largest of the units.
+- Score unit at 32 lanes, this revision, with the fixed-point scale path
+  and the operand flag copies. It has 63,753 cells (55,116 with the FP32
+  score) and ends at +88.1 ps of WC setup, the tightest of the units whose
+  repair aims at zero, and +8.2 ps of BC hold. Its worst IR drop is 17.6
+  mV. The run took 2.01 hours on three threads beside the first steps of
+  the value accumulator's layout, a gate-level build and the test suite.
 - Page walker, revision a8038b5. It passes as before, with 2,475 router
   violations after the first pass and none after the fourth, and BC hold
   rose from +6.7 to +9.4 ps.
@@ -1181,6 +1179,17 @@ Constraints.
   sum register of ``g_pair[0].u_align``; global routing had estimated it
   at -1.2 ps. The second run repaired setup to 30 ps past zero for this
   unit only, on the same placement, and passes at +36.7 ps.
+- Value accumulator at 32 lanes, this revision, with the 24-bit
+  probability and the carry-select lane products. It routes cleanly (15,926
+  router violations after the first pass, none after the sixth) and meets
+  setup at +55.3 ps (WC) and WC hold, but ends at -2.3 ps of BC hold on
+  one output, ``stage_addr[5]``: a strip register, one hold buffer, an
+  inverter, one ``AO32`` cell and the output buffer, timed against the
+  partner clock at 280 ps. The run took 2.85 hours on four threads beside
+  the score unit's layout, the test suite and a gate-level build, paused
+  for 48 minutes at global routing so that the two routers did not run
+  together, with 15.4 GB at peak. Its earlier layout, on revision a8038b5,
+  had passed at +12.2 ps of BC hold with the same 40 ps margin.
 - Lane count of the two arrays. At 32 lanes the score unit and the value
   accumulator took 1.40 and 1.67 hours and 15.7 and 15.5 GB in their runs
   of revision dd813b7. A 64-lane

@@ -36,12 +36,20 @@ needs every feature and no known data corruption or hang.
        not been taken through global routing (``make
        pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``). Their
        layouts are at 32 lanes.
-   * - Value accumulator not laid out on this revision
-     - Its row in the README is of revision a8038b5 (pass), before the
-       24-bit probability widened the lane products. The layout of this
-       revision was in detailed routing when the revision was committed,
-       after a first run was stopped by the memory limit of the machine
-       beside the softmax's layout.
+   * - Value accumulator layout misses BC hold by 2.3 ps
+     - The 32-lane layout of this revision routes cleanly and meets setup
+       at both corners and hold at WC, but the output ``stage_addr[5]``
+       ends at -2.3 ps of BC hold after extraction. Its path is a strip
+       register, a hold buffer, an inverter, one ``AO32`` cell and the
+       output buffer, timed against the partner clock at 280 ps. The hold
+       repair after global routing left no path under 40.0 ps, so this one
+       lost at least 42 ps to extraction, as outputs of the merge and
+       write-back unit and the KV read engine did. The layout of
+       revision a8038b5 had passed with +12.2 ps at the same 40 ps margin.
+       The next attempt is a hold margin of 55 ps for this unit, as the
+       merge and write-back unit carries 70 ps; a run with that setting
+       was started and stopped at global routing for time, so the setting
+       is not in the configuration.
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
        medians of 162 to 253 ps at WC over the seven units. A tighter pair would need fewer hold
@@ -52,8 +60,9 @@ needs every feature and no known data corruption or hang.
        so a path from a register to an output port loses 30 to 45 ps of
        hold slack at BC after extraction, and nothing repairs hold after
        detailed routing. The units that pass at a 40 ps repair margin end
-       between +5.5 and +15.6 ps of BC hold, the KV read engine ends at
-       -6.0 ps, the softmax ends at +9.8 ps at a 50 ps margin, and the
+       between +8.2 and +15.6 ps of BC hold, the KV read engine ends at
+       -6.0 ps and the value accumulator at -2.3 ps, the softmax ends at
+       +9.8 ps at a 50 ps margin, and the
        merge and write-back unit needed a 70 ps margin after its first
        layout ended at -3.6 ps. A
        hold repair on the extracted parasitics after routing, which the
