@@ -511,6 +511,15 @@ text, and worked the cases below through them.
      - The front end may add up to 40% new buffers in clock tree synthesis
        and global routing (``syn/hold_buffers.tcl``).
      - ``make pnr-rpa_cmd_frontend``
+   * - P6
+     - The KV read engine's layout ended at -6.0 ps of BC hold on the
+       output ``partial_data[127]`` after extraction at the 40 ps hold
+       margin, and repairs at 70 ps stopped before global routing (an
+       OpenROAD error on a full-adder cell, then the buffer cap).
+     - medium
+     - The reader's hold is repaired to 55 ps with up to 40% new buffers
+       (``syn/config.mk``, ``syn/hold_buffers.tcl``).
+     - ``make pnr-rpa_kv_reader``
    * - N1
      - Normalized BF16 jobs at d = 64 put output elements beyond 4 BF16 ulp
        at cancellation ratios from about 3,000: a 12-token job from an

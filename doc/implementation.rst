@@ -828,6 +828,9 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
   43 ps and ended at -3.6 ps at BC after extraction.
 - ``HOLD_SLACK_MARGIN = 50`` for the softmax, which had ended 1.7 ps above
   zero BC hold after extraction at the 40 ps margin.
+- ``HOLD_SLACK_MARGIN = 55`` for the KV read engine, whose output
+  ``partial_data[127]`` had ended at -6.0 ps of BC hold after extraction
+  at the 40 ps margin.
 - ``SETUP_SLACK_MARGIN = 30`` for the value accumulator; the other units
   repair setup to zero. Its worst path runs from a group reference
   register through the shift select of every lane product of a pair and
@@ -840,7 +843,9 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
   default cap of 20% (1,709 buffers) with 8.4 ps of BC hold left at its
   descriptor outputs. The softmax may add up to 30%, because at a 60 ps
   hold margin its repair stopped at the default cap (6,976 buffers). The
-  other units keep the default cap.
+  KV read engine may add up to 40%, because its R data registers need long
+  input chains at its 55 ps margin (8,858 hold buffers in clock tree
+  synthesis). The other units keep the default cap.
 
 The summary also reads the final report's log. A unit fails when the
 report skipped extraction or the IR-drop analysis of VDD or VSS, when the
@@ -982,9 +987,9 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. The score unit, the softmax and the value accumulator were
-laid out on this revision. The front end, the page walker, the KV read
-engine and the merge and write-back unit were laid out on revision
+pnr-<unit>``. The KV read engine, the score unit, the softmax and the
+value accumulator were laid out on this revision. The front end, the page
+walker and the merge and write-back unit were laid out on revision
 a8038b5, and their RTL and settings have not changed since. The core area
 and utilization of the merge and write-back unit's run were not kept. Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
@@ -1043,20 +1048,20 @@ machine shared with other layouts.
      - 4.7 GB
      - pass
    * - ``rpa_kv_reader``
-     - 40,039
+     - 45,487
      - 35,874
-     - 39.0%
-     - +411.1
-     - +610.6
-     - +54.1
-     - -6.0
+     - 40.0%
+     - +403.0
+     - +605.6
+     - +52.5
+     - +13.5
      - 0
      - 0
-     - 222/253/310/250
-     - 4,907
-     - 2.94 h
-     - 14.9 GB
-     - fail
+     - 221/254/315/248
+     - 10,359
+     - 2.63 h
+     - 15.5 GB
+     - pass
    * - ``rpa_score_unit`` (32 lanes)
      - 63,753
      - 22,068
@@ -1118,35 +1123,35 @@ machine shared with other layouts.
      - 9.8 GB
      - pass
 
-Every row but those of the reader and the value accumulator passes, with
-the partner latency range of the SDC (150 to 280 ps) around the medians
-(162 to 253 ps at WC). The hold buffers that the
-old constraints needed at every captured input are gone from the page
-walker (1,515 buffers, 5,777 before) and from the reader (4,769, 12,203
-before), where they had blocked global routing. What is left is mostly BC
+Every row but the value accumulator's passes, with the partner latency
+range of the SDC (150 to 280 ps) around the medians (162 to 254 ps at
+WC). The hold buffers that the old constraints needed at every captured
+input are gone from the page walker (1,515 buffers, 5,777 before), and the
+reader, whose 12,203 had blocked global routing under those constraints,
+needed 4,907 at the 40 ps margin and 10,359 at its 55 ps margin. What is left is mostly BC
 hold at the outputs of the units with short trees, as described under
 Constraints.
 
-- KV read engine, revision a8038b5. The tap cell rule removed the row
-  slivers between the macros, and the final report ran both IR-drop
-  analyses (3.5 mV worst on VDD, 3.7 mV on VSS). Setup and WC hold pass,
-  the flip-flop insertion delays are within 5 ps of the earlier run, and
-  the latest macro clock arrives at 250 ps at WC (286 ps before). BC hold fails at
-  -6.0 ps on one output, ``partial_data[127]``, whose path is a partial
-  queue register, one AOI cell and the output buffer, timed against the
-  partner clock at 280 ps. After global routing no hold path of the unit
-  had less than 38.2 ps at BC (``syn/grt_corners.tcl`` on the
-  global-routed database), so extraction took at least 44 ps from it.
-  The run took 2.94 hours on four threads beside the front end's and the
-  softmax's layouts and several simulation builds, with 14.9 GB at peak.
-  Two further runs repaired the reader's hold to 70 ps from clock tree
-  synthesis on. The first stopped there with OpenROAD error ODB-1200,
-  because the hold repair took the SN output of a full-adder cell for a
-  load of the same cell's CON net (the Liberty cell has an arc from CON to
-  SN). The second kept the CON nets of the 24 adder cells out of the
-  repair and stopped at the resizer's cap of 20% new buffers (7,030), with
-  the worst slack of its hold repair stuck at -115.3 ps on the R data
-  register ``r_data_q[147]``. Neither setting was kept.
+- KV read engine, this revision (RTL as on revision a8038b5), with hold
+  repaired to 55 ps and up to 40% new buffers. It passes with +13.5 ps of
+  BC hold, and setup and WC hold pass as before. Hold repair placed 8,858
+  buffers in clock tree synthesis, which ended with its worst hold slack
+  at +29.1 ps on the R error register, and 1,501 more after global
+  routing, which left no hold path under 55.0 ps. Both IR-drop analyses
+  ran (3.7 mV worst). The run took 2.63 hours on four threads, beside the
+  value accumulator's layout runs, which waited at global routing while
+  the reader routed, with 15.5 GB at peak. At the 40 ps margin, on
+  revision a8038b5, the output ``partial_data[127]`` (a partial queue
+  register, one AOI cell and the output buffer, timed against the
+  partner clock at 280 ps) had ended at -6.0 ps of BC hold after
+  extraction, after global routing had left it 38.2 ps. Two runs at 70
+  ps did not reach global routing: the first stopped with OpenROAD error
+  ODB-1200, because the hold repair took the SN output of a full-adder
+  cell for a load of the same cell's CON net (the Liberty cell has an arc
+  from CON to SN), and the second, with the CON nets of the 24 adder
+  cells kept out of the repair, stopped at the default cap of 20% new
+  buffers (7,030) with its hold repair stuck at -115.3 ps on the R data
+  register ``r_data_q[147]``.
 - Command front end, revision a8038b5. The first clock tree synthesis
   stopped at the resizer's buffer cap (see the settings). The second, from
   the same placement with the cap at 40%, passes with 1,995 hold buffers

@@ -11,26 +11,6 @@ needs every feature and no known data corruption or hang.
 
    * - item
      - reason
-   * - KV read engine layout misses BC hold by 6.0 ps
-     - The layout of this revision routes cleanly and its final report now
-       runs both IR-drop analyses (3.7 mV worst), but the output
-       ``partial_data[127]`` ends at -6.0 ps of BC hold after extraction.
-       Its path is one AOI cell and the output buffer behind a partial
-       queue register, timed against the partner clock at the late end of
-       its range (280 ps). After global routing no hold path of the unit
-       had less than 38.2 ps at BC (``syn/grt_corners.tcl`` on the
-       global-routed database), so this one lost at least 44 ps to
-       extraction. Two further runs on the same RTL repaired the reader's
-       hold to 70 ps, and neither reached global routing. In the first, the
-       hold repair after clock tree synthesis stopped with OpenROAD error
-       ODB-1200, because it took the SN output of a full-adder cell
-       (``FAx1``) for a load of the cell's own CON net. In the second, with
-       the CON nets of the 24 adder cells marked dont_touch, the repair
-       reached the resizer's cap of new buffers (7,030 buffers, 20%) with
-       the worst slack of its hold repair stuck at -115.3 ps on the R data
-       register ``r_data_q[147]``, and the run stopped. Both settings were taken back. A
-       margin between 40 and 70 ps with a raised buffer cap, as the front
-       end has, is the next attempt (see the item on thin BC hold below).
    * - Full-width arrays not taken through global routing
      - The full-width arrays, which must run alone on the machine, have
        not been taken through global routing (``make
@@ -47,12 +27,11 @@ needs every feature and no known data corruption or hang.
        write-back unit and the KV read engine did. The layout of
        revision a8038b5 had passed with +12.2 ps at the same 40 ps margin.
        The next attempt is a hold margin of 55 ps for this unit, as the
-       merge and write-back unit carries 70 ps; a run with that setting
-       was started and stopped at global routing for time, so the setting
-       is not in the configuration.
+       KV read engine now carries; that setting is not in the
+       configuration, because no layout with it has finished.
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
-       medians of 162 to 253 ps at WC over the seven units. A tighter pair would need fewer hold
+       medians of 162 to 254 ps at WC over the seven units. A tighter pair would need fewer hold
        buffers at the outputs of the small units and at the inputs of the
        reader, and needs another round of layouts.
    * - Hold slack after extraction is thin at BC
@@ -60,16 +39,17 @@ needs every feature and no known data corruption or hang.
        so a path from a register to an output port loses 30 to 45 ps of
        hold slack at BC after extraction, and nothing repairs hold after
        detailed routing. The units that pass at a 40 ps repair margin end
-       between +8.2 and +15.6 ps of BC hold, the KV read engine ends at
-       -6.0 ps and the value accumulator at -2.3 ps, the softmax ends at
-       +9.8 ps at a 50 ps margin, and the
+       between +8.2 and +15.6 ps of BC hold, the value accumulator ends at
+       -2.3 ps, the softmax ends at +9.8 ps at a 50 ps margin, the KV read
+       engine at +13.5 ps at 55 ps after -6.0 ps at 40 ps, and the
        merge and write-back unit needed a 70 ps margin after its first
        layout ended at -3.6 ps. A
        hold repair on the extracted parasitics after routing, which the
        flow does not run, would remove the dependence on the margin. One
-       larger hold margin for every unit would also replace the merge and
-       write-back unit's own setting (and a setup margin the value
-       accumulator's), but needs every layout run again.
+       larger hold margin for every unit would also replace the own
+       settings of the merge and write-back unit, the softmax and the KV
+       read engine (and a setup margin the value accumulator's), but needs
+       every layout run again.
    * - Three units over their area allocations
      - In ``make synth`` the value accumulator has 19,486 um2 against the
        18,500 um2 of our own split, the softmax 3,827 against 3,450 and the

@@ -102,6 +102,18 @@ ifeq ($(RPA_UNIT),rpa_softmax)
   export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
 endif
 
+# The KV read engine ended at -6.0 ps of BC hold after extraction on the
+# output partial_data[127] when repaired to 40 ps, after global routing had
+# left it 38.2 ps, so it is repaired to 55 ps. The R data registers need
+# long input chains at that margin, so the cap on new buffers is raised as
+# in the front end (syn/hold_buffers.tcl).
+ifeq ($(RPA_UNIT),rpa_kv_reader)
+  export HOLD_SLACK_MARGIN      = 55
+  export RPA_MAX_BUFFER_PERCENT = 40
+  export PRE_CTS_TCL            = $(RPA_ROOT)/syn/hold_buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
+endif
+
 # The front end's hold repair needs more new buffers than the resizer's
 # default cap allows (syn/hold_buffers.tcl).
 ifeq ($(RPA_UNIT),rpa_cmd_frontend)

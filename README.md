@@ -118,7 +118,7 @@ are needed; `.ci/run` installs the Python package.
 | standard-cell area, macros excluded | under 50,000 um2 | 48,577 um2 | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +276 ps (score unit lane tree); the value accumulator's worst is +363 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met: the score unit, the softmax, the front end, the page walker and the merge and write-back unit pass, the KV read engine misses BC hold by 6.0 ps and the value accumulator by 2.3 ps (table below, known issues) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | not met: every unit passes but the value accumulator, which misses BC hold by 2.3 ps (table below, known issues) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal-rob` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal-stage` |
 | AR channel rules, burst shape, outstanding bound, slot ownership, `rready` | proof | unbounded proofs pass (issue stage with 4 slots and 2 IDs; reset rules on the full reader) | `make formal-ar` |
@@ -153,7 +153,7 @@ and settings are those of this one unless the row says otherwise.
 |---|---|---|---|---|---|---|---|---|
 | command front end | a8038b5 | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
 | page walker | a8038b5 | 15,135 | +544.9 / +960.1 | +54.9 / +9.4 | 162 | 1,492 | pass | `make pnr-rpa_page_walker` |
-| KV read engine | a8038b5 | 40,039 | +411.1 / +610.6 | +54.1 / -6.0 | 253 | 4,907 | fail (BC hold at `partial_data[127]`) | `make pnr-rpa_kv_reader` |
+| KV read engine | this one | 45,487 | +403.0 / +605.6 | +52.5 / +13.5 | 254 | 10,359 | pass | `make pnr-rpa_kv_reader` |
 | score unit, 32 lanes | this one | 63,753 | +88.1 / +449.8 | +60.9 / +8.2 | 207 | 2,356 | pass | `make pnr-rpa_score_unit` |
 | softmax | this one | 40,516 | +170.9 / +933.9 | +71.9 / +9.8 | 195 | 5,641 | pass | `make pnr-rpa_softmax` |
 | value accumulator, 32 lanes | this one | 57,410 | +55.3 / +447.8 | +52.1 / -2.3 | 203 | 1,942 | fail (BC hold at `stage_addr[5]`) | `make pnr-rpa_value_acc` |
