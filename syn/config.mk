@@ -94,32 +94,32 @@ endif
 # The softmax ended 1.7 ps above zero BC hold after extraction when repaired
 # to 40 ps, so it is repaired to 50 ps. At 60 ps, hold repair in clock tree
 # synthesis stopped at the default cap of 20% new buffers (6,976 buffers), so
-# the cap is raised here as in the front end (syn/hold_buffers.tcl).
+# its cap is raised.
 ifeq ($(RPA_UNIT),rpa_softmax)
   export HOLD_SLACK_MARGIN      = 50
   export RPA_MAX_BUFFER_PERCENT = 30
-  export PRE_CTS_TCL            = $(RPA_ROOT)/syn/hold_buffers.tcl
-  export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
 endif
 
 # The KV read engine ended at -6.0 ps of BC hold after extraction on the
 # output partial_data[127] when repaired to 40 ps, after global routing had
 # left it 38.2 ps, so it is repaired to 55 ps. The R data registers need
-# long input chains at that margin, so the cap on new buffers is raised as
-# in the front end (syn/hold_buffers.tcl).
+# long input chains at that margin, so its cap is raised.
 ifeq ($(RPA_UNIT),rpa_kv_reader)
   export HOLD_SLACK_MARGIN      = 55
   export RPA_MAX_BUFFER_PERCENT = 40
-  export PRE_CTS_TCL            = $(RPA_ROOT)/syn/hold_buffers.tcl
-  export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
 endif
 
 # The front end's hold repair needs more new buffers than the resizer's
-# default cap allows (syn/hold_buffers.tcl).
+# default cap allows.
 ifeq ($(RPA_UNIT),rpa_cmd_frontend)
   export RPA_MAX_BUFFER_PERCENT = 40
-  export PRE_CTS_TCL            = $(RPA_ROOT)/syn/hold_buffers.tcl
-  export PRE_GLOBAL_ROUTE_TCL   = $(RPA_ROOT)/syn/hold_buffers.tcl
+endif
+
+# A unit with a raised cap on new buffers applies it to every repair of
+# clock tree synthesis and global routing (syn/hold_buffers.tcl).
+ifneq ($(RPA_MAX_BUFFER_PERCENT),)
+  export PRE_CTS_TCL          = $(RPA_ROOT)/syn/hold_buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(RPA_ROOT)/syn/hold_buffers.tcl
 endif
 
 # Setup is repaired to zero, except in the value accumulator. Its worst path

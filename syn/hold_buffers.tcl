@@ -5,7 +5,7 @@
 # with a short clock tree, so their BC hold against the partner clock needs
 # long buffer chains. Hold repair at clock tree synthesis stopped at the
 # default cap of 20% new buffers (1,709 buffers, -8.4 ps left). The softmax
-# sources it for its wider hold margin.
+# and the KV read engine source it for their wider hold margins.
 if { [info procs ::rpa_stock_repair_timing] == "" } {
   rename ::repair_timing ::rpa_stock_repair_timing
   proc ::repair_timing { args } {
