@@ -520,6 +520,14 @@ text, and worked the cases below through them.
      - The reader's hold is repaired to 55 ps with up to 40% new buffers
        (``syn/config.mk``, ``syn/hold_buffers.tcl``).
      - ``make pnr-rpa_kv_reader``
+   * - P7
+     - The value accumulator's layout with the 24-bit probability ended at
+       -2.3 ps of BC hold on the output ``stage_addr[5]`` after extraction
+       at the 40 ps hold margin.
+     - medium
+     - The value accumulator's hold is repaired to 55 ps
+       (``syn/config.mk``).
+     - ``make pnr-rpa_value_acc``
    * - N1
      - Normalized BF16 jobs at d = 64 put output elements beyond 4 BF16 ulp
        at cancellation ratios from about 3,000: a 12-token job from an

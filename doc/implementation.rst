@@ -831,6 +831,9 @@ The layout settings are in ``syn/config.mk``, after the synthesis settings:
 - ``HOLD_SLACK_MARGIN = 55`` for the KV read engine, whose output
   ``partial_data[127]`` had ended at -6.0 ps of BC hold after extraction
   at the 40 ps margin.
+- ``HOLD_SLACK_MARGIN = 55`` for the value accumulator, whose output
+  ``stage_addr[5]`` had ended at -2.3 ps of BC hold after extraction at
+  the 40 ps margin.
 - ``SETUP_SLACK_MARGIN = 30`` for the value accumulator; the other units
   repair setup to zero. Its worst path runs from a group reference
   register through the shift select of every lane product of a pair and
@@ -1093,20 +1096,20 @@ machine shared with other layouts.
      - 9.6 GB
      - pass
    * - ``rpa_value_acc`` (32 lanes)
-     - 57,410
+     - 58,006
      - 20,339
      - 41.0%
-     - +55.3
-     - +447.8
-     - +52.1
-     - -2.3
+     - +75.7
+     - +443.9
+     - +63.2
+     - +17.0
      - 0
      - 0
-     - 179/203/235/178
-     - 1,942
-     - 2.85 h
-     - 15.4 GB
-     - fail
+     - 178/204/234/179
+     - 2,539
+     - 1.60 h
+     - 17.0 GB
+     - pass
    * - ``rpa_merge_wb``
      - 38,716
      - -
@@ -1123,9 +1126,8 @@ machine shared with other layouts.
      - 9.8 GB
      - pass
 
-Every row but the value accumulator's passes, with the partner latency
-range of the SDC (150 to 280 ps) around the medians (162 to 254 ps at
-WC). The hold buffers that the old constraints needed at every captured
+Every row passes, with the partner latency range of the SDC (150 to 280
+ps) around the medians (162 to 254 ps at WC). The hold buffers that the old constraints needed at every captured
 input are gone from the page walker (1,515 buffers, 5,777 before), and the
 reader, whose 12,203 had blocked global routing under those constraints,
 needed 4,907 at the 40 ps margin and 10,359 at its 55 ps margin. What is left is mostly BC
@@ -1185,16 +1187,19 @@ Constraints.
   at -1.2 ps. The second run repaired setup to 30 ps past zero for this
   unit only, on the same placement, and passes at +36.7 ps.
 - Value accumulator at 32 lanes, this revision, with the 24-bit
-  probability and the carry-select lane products. It routes cleanly (15,926
-  router violations after the first pass, none after the sixth) and meets
-  setup at +55.3 ps (WC) and WC hold, but ends at -2.3 ps of BC hold on
-  one output, ``stage_addr[5]``: a strip register, one hold buffer, an
-  inverter, one ``AO32`` cell and the output buffer, timed against the
-  partner clock at 280 ps. The run took 2.85 hours on four threads beside
-  the score unit's layout, the test suite and a gate-level build, paused
-  for 48 minutes at global routing so that the two routers did not run
-  together, with 15.4 GB at peak. Its earlier layout, on revision a8038b5,
-  had passed at +12.2 ps of BC hold with the same 40 ps margin.
+  probability and the carry-select lane products. The first run, at the
+  40 ps hold margin, routed cleanly (15,926 router violations after the
+  first pass, none after the sixth) and met setup at +55.3 ps (WC) and
+  WC hold, but ended at -2.3 ps of BC hold on one output,
+  ``stage_addr[5]``: a strip register, one hold buffer, an inverter, one
+  ``AO32`` cell and the output buffer, timed against the partner clock at
+  280 ps. Its hold repair after global routing had left no path under
+  40.0 ps. That run took 2.85 hours beside the score unit's layout and
+  other jobs, with 15.4 GB at peak. The second run repaired hold to 55
+  ps for this unit and passes with +17.0 ps of BC hold and 2,539 hold
+  buffers (1,942 before); WC setup rose to +75.7 ps. Its detailed
+  routing ran on seven threads, restarted from the global-routed
+  database after one minute on four, and the run peaked at 17.0 GB.
 - Lane count of the two arrays. At 32 lanes the score unit and the value
   accumulator took 1.40 and 1.67 hours and 15.7 and 15.5 GB in their runs
   of revision dd813b7. A 64-lane

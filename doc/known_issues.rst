@@ -16,19 +16,6 @@ needs every feature and no known data corruption or hang.
        not been taken through global routing (``make
        pnr-full-rpa_score_unit``, ``make pnr-full-rpa_value_acc``). Their
        layouts are at 32 lanes.
-   * - Value accumulator layout misses BC hold by 2.3 ps
-     - The 32-lane layout of this revision routes cleanly and meets setup
-       at both corners and hold at WC, but the output ``stage_addr[5]``
-       ends at -2.3 ps of BC hold after extraction. Its path is a strip
-       register, a hold buffer, an inverter, one ``AO32`` cell and the
-       output buffer, timed against the partner clock at 280 ps. The hold
-       repair after global routing left no path under 40.0 ps, so this one
-       lost at least 42 ps to extraction, as outputs of the merge and
-       write-back unit and the KV read engine did. The layout of
-       revision a8038b5 had passed with +12.2 ps at the same 40 ps margin.
-       The next attempt is a hold margin of 55 ps for this unit, as the
-       KV read engine now carries; that setting is not in the
-       configuration, because no layout with it has finished.
    * - Partner latency range wider than the unit medians
      - The range of 150 to 280 ps was set before the layouts and brackets
        medians of 162 to 254 ps at WC over the seven units. A tighter pair would need fewer hold
@@ -39,17 +26,17 @@ needs every feature and no known data corruption or hang.
        so a path from a register to an output port loses 30 to 45 ps of
        hold slack at BC after extraction, and nothing repairs hold after
        detailed routing. The units that pass at a 40 ps repair margin end
-       between +8.2 and +15.6 ps of BC hold, the value accumulator ends at
-       -2.3 ps, the softmax ends at +9.8 ps at a 50 ps margin, the KV read
-       engine at +13.5 ps at 55 ps after -6.0 ps at 40 ps, and the
+       between +8.2 and +15.6 ps of BC hold, the softmax ends at +9.8 ps at
+       a 50 ps margin, the KV read engine and the value accumulator at
+       +13.5 and +17.0 ps at 55 ps after -6.0 and -2.3 ps at 40 ps, and the
        merge and write-back unit needed a 70 ps margin after its first
        layout ended at -3.6 ps. A
        hold repair on the extracted parasitics after routing, which the
        flow does not run, would remove the dependence on the margin. One
        larger hold margin for every unit would also replace the own
-       settings of the merge and write-back unit, the softmax and the KV
-       read engine (and a setup margin the value accumulator's), but needs
-       every layout run again.
+       settings of the merge and write-back unit, the softmax, the KV read
+       engine and the value accumulator (and the value accumulator's setup
+       margin), but needs every layout run again.
    * - Three units over their area allocations
      - In ``make synth`` the value accumulator has 19,486 um2 against the
        18,500 um2 of our own split, the softmax 3,827 against 3,450 and the

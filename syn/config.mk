@@ -126,8 +126,14 @@ endif
 # runs from a group reference register through the shift select of a pair's
 # lane products and the carry-save sum, and ended 3.4 ps short at WC after
 # extraction when repaired to zero, so its repair aims 30 ps past zero.
+#
+# The value accumulator's hold is repaired to 55 ps. At 40 ps its output
+# stage_addr[5], a strip register through one AO32 cell and the output
+# buffer, ended at -2.3 ps of BC hold after extraction against the partner
+# clock at 280 ps.
 ifeq ($(RPA_UNIT),rpa_value_acc)
   export SETUP_SLACK_MARGIN = 30
+  export HOLD_SLACK_MARGIN  = 55
 endif
 
 export NUM_CORES = 3
