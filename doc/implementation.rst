@@ -990,10 +990,11 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. The KV read engine, the score unit, the softmax and the
-value accumulator were laid out on this revision. The front end, the page
-walker and the merge and write-back unit were laid out on revision
-a8038b5, and their RTL and settings have not changed since. The core area
+pnr-<unit>``. The KV read engine, the score unit and the value
+accumulator were laid out on this revision, and the softmax on revision
+03ce800. The front end, the page walker and the merge and write-back unit
+were laid out on revision a8038b5. The RTL and settings of those four
+units have not changed since. The core area
 and utilization of the merge and write-back unit's run were not kept. Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
@@ -1167,7 +1168,7 @@ Constraints.
 - Page walker, revision a8038b5. It passes as before, with 2,475 router
   violations after the first pass and none after the fourth, and BC hold
   rose from +6.7 to +9.4 ps.
-- Softmax, this revision, with its page buffer in two macros and hold
+- Softmax, revision 03ce800, with its page buffer in two macros and hold
   repaired to 50 ps with up to 30% new buffers. A first run at 60 ps
   stopped in clock tree synthesis at the default cap of 20% new buffers
   (6,976). The second passes with 5,641 hold buffers and +9.8 ps of BC
