@@ -244,13 +244,17 @@ more to its score:
 - Each half then has its own scale path. S1 forms the product of the sum
   and the 32-bit job constant C_sig as 33 carry-save rows, with the right
   shift that Emax and the K_SCALE exponent give. S2 and S3 add the low and
-  the high half of the 71-bit product, S4 shifts it arithmetically onto the
-  2^-24 grid (which is the floor) and flags a result out of range, and S5
-  saturates it and applies NaN and the infinities.
+  the high half of the 71-bit product. S4 shifts it arithmetically onto a
+  grid of 2^-25, one bit finer than the score, and flags a result out of
+  range. S5 adds that half bit to round to nearest with ties up, saturates
+  the result and applies NaN and the infinities.
 
 C_sig itself is formed in the scale path of half 0 before the job's first
 row issues, as the product of the K_SCALE significand and c_d shifted by
-24, so the unit has no separate constant multiplier.
+24 and rounded like a score, so the unit has no separate constant
+multiplier. The K_SCALE decode normalizes a subnormal significand and
+lowers the exponent in the right shift to match, so C_sig has 31 or 32
+significant bits for every finite non-zero K_SCALE.
 
 The K page item is taken from registered copies one cycle after it
 appears, which costs one cycle a page (129 cycles a page at FP8, d = 128,
@@ -325,5 +329,10 @@ mask, and the W channel reads each beat again while ``wready`` is low, so no
 flip-flop beat buffer remains. The reciprocal of l is a restoring division,
 two quotient bits a cycle, that starts as soon as l is known, so the tail
 after the last accumulator update is about 270 cycles at G = 8, d = 128.
+The lanes multiply each reciprocal by V_SCALE once per head, and lane 0
+rounds that weight to 24 bits with its 10-bit exponent kept. The weights
+are held unpacked per head (sign, significand, exponent and flags), so a
+subnormal V_SCALE or a weight beyond the FP32 range reaches the output
+product whole. A merge stores its FP32 reciprocals in the same form.
 After the last write response, or at once after an ABORT, it pulses ``done``
 with the error code and the NaN flag.

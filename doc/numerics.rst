@@ -137,16 +137,21 @@ Scores
 ------
 
 Scores are kept in fixed point from the dot product to the exponent, so that
-the only losses before the probability are the alignment of step 2 and two
-truncations whose errors are below 2^-29 of the score.
+the only losses before the probability are the alignment of step 2, the
+rounding of the scale constant to 32 significant bits and of the job
+constant to its integer, together below 2^-30 of the score, and the final
+rounding to the 2^-24 grid.
 
 The scale constant of head dimension d is ``c_d = c_sig * 2^-34`` with
 ``c_sig`` = 0xB8AA_3B29 for d = 64 and 0x8293_EDEC for d = 128, which is
 log2(e) / sqrt(d) rounded to 32 significant bits. ``K_SCALE`` is taken as
-``(-1)^s_K * M_K * 2^E_K``, with the 24-bit significand M_K and E_K of its
-FP32 encoding (subnormals included). The job constant is
+``(-1)^s_K * M_K * 2^E_K`` with M_K from 2^23 to 2^24 - 1, the 24-bit
+significand and exponent of its FP32 encoding. A subnormal ``K_SCALE`` is
+normalized first, its significand shifted left until bit 23 is set and E_K
+lowered by the same count. The job constant is
 ``C = (-1)^s_K * C_sig * 2^(E_K - 10)`` with ``C_sig = floor(M_K * c_sig /
-2^24)``, so C_sig is zero exactly when ``K_SCALE`` is zero.
+2^24 + 1/2)``, from 2^30 to 2^32 - 1, and ``C_sig`` = 0 when ``K_SCALE`` is
+zero.
 
 For each head h and attended token t, the raw score is the aligned sum over
 j = 0 to d - 1 of the products of query element q[h][j] (BF16) and key
@@ -158,9 +163,10 @@ a NaN or an infinity by step 4 of the aligned sum. The score is:
   infinite lane) and ``K_SCALE`` is infinite;
 - otherwise an infinity if the raw score or ``K_SCALE`` is infinite, with
   the sign of their product;
-- otherwise the finite value ``s = floor(V) * 2^-24`` with
+- otherwise the finite value ``s = floor(V + 1/2) * 2^-24`` with
   ``V = (-1)^s_K * S * C_sig * 2^(Emax + E_K - 1)``, saturated to -2^16 and
-  2^16 - 2^-24.
+  2^16 - 2^-24. V is rounded to the nearest integer with ties toward plus
+  infinity, so a score of either sign below half a step is zero.
 
 A finite score is therefore an integer number of 2^-24 steps, held as a
 41-bit signed value. Saturation does not change any probability, because
@@ -271,11 +277,16 @@ For each head h below G, element j:
 
 - poisoned head: NaN;
 - empty head, or l = +0: +0;
-- otherwise ``w = mul(V_SCALE, recip(l))`` and the output is the exact
-  product ``acc[h][j] * w`` rounded once by RNE to BF16, with gradual
-  underflow to the BF16 subnormals, overflow to infinity, and IEEE rules for
-  infinities and NaN (an exact zero gives +0). An inexact result that rounds
-  to zero keeps the sign of the exact result.
+- otherwise the output is the exact product ``acc[h][j] * w`` rounded once
+  by RNE to BF16, with gradual underflow to the BF16 subnormals, overflow to
+  infinity, and IEEE rules for infinities and NaN (an exact zero gives +0).
+  An inexact result that rounds to zero keeps the sign of the exact result.
+
+The weight w is the exact product ``V_SCALE * recip(l)`` rounded once by RNE
+to 24 significant bits with no bound on its exponent, so that w neither
+underflows nor overflows and a subnormal ``V_SCALE`` keeps every bit of its
+significand. Infinities and NaN follow IEEE 754, and a zero product gives a
+zero w.
 
 Merge
 -----
@@ -293,9 +304,9 @@ h below G, with m_i and l_i taken from record i:
    l_i, k_i)`` and ``acc[j] = scale_add(0, 0, body_i[j], k_i)``. Each later
    one sets ``L = scale_add(L, 0, l_i, k_i)`` and
    ``acc[j] = scale_add(acc[j], 0, body_i[j], k_i)``.
-5. The output follows the normalized output rule with ``w = recip(L)`` (no
-   value scale): NaN if poisoned, +0 if no record contributes, otherwise
-   ``acc[j] * w`` rounded to BF16. L = +0 is not an empty head and gives
+5. The output follows the normalized output rule with ``w = recip(L)``, the
+   FP32 reciprocal with no value scale: NaN if poisoned, +0 if no record
+   contributes, otherwise ``acc[j] * w`` rounded to BF16. L = +0 is not an empty head and gives
    ``acc[j] * recip(+0)``.
 
 A record that does not contribute is ignored, body and all.

@@ -11,6 +11,7 @@ using i128 = __int128;
 
 // CONSTANTS
 constexpr uint32_t kFp32Nan = 0x7fc00000u;
+constexpr uint32_t kFp32One = 0x3f800000u;
 constexpr uint32_t kFp32PosInf = 0x7f800000u;
 constexpr uint32_t kFp32NegInf = 0xff800000u;
 constexpr uint16_t kBf16Nan = 0x7fc0u;
@@ -181,8 +182,9 @@ const std::array<uint32_t, 64> &exp2_table() {
 }
 
 // EXACT CONVERSIONS
-// floor((-1)^negative * magnitude * 2^shift), saturated to the score range
-int64_t floor_saturated(bool negative, u128 magnitude, int64_t shift) {
+// (-1)^negative * magnitude * 2^shift rounded to the nearest integer, ties up, saturated to the
+// score range
+int64_t round_saturated(bool negative, u128 magnitude, int64_t shift) {
   if (magnitude == 0) return 0;
   const u128 limit = u128{1} << (kScoreWidth - 1);
   if (shift >= 0) {
@@ -191,12 +193,16 @@ int64_t floor_saturated(bool negative, u128 magnitude, int64_t shift) {
     return negative ? -whole : whole;
   }
 
-  // Dropped bits round a negative value down
+  // A positive half rounds up and a negative one toward zero
   const int64_t drop = -shift;
   const u128 whole = drop >= 128 ? 0 : magnitude >> drop;
-  const bool fraction = drop >= 128 || (magnitude & ((u128{1} << drop) - 1)) != 0;
-  if (!negative) return whole > static_cast<u128>(kScoreMax) ? kScoreMax : static_cast<int64_t>(whole);
-  const u128 down = whole + (fraction ? 1 : 0);
+  const bool half = drop <= 128 && ((magnitude >> (drop - 1)) & 1) != 0;
+  const bool below = drop > 128 || (drop > 1 && (magnitude & ((u128{1} << (drop - 1)) - 1)) != 0);
+  if (!negative) {
+    const u128 up = whole + (half ? 1 : 0);
+    return up > static_cast<u128>(kScoreMax) ? kScoreMax : static_cast<int64_t>(up);
+  }
+  const u128 down = whole + (half && below ? 1 : 0);
   return down >= limit ? kScoreMin : -static_cast<int64_t>(down);
 }
 
@@ -303,10 +309,10 @@ void add_bursts(std::vector<Burst> &reads, uint64_t addr, uint64_t bytes) {
 }
 
 // OUTPUT ELEMENT
-uint16_t normalized_element(bool poisoned, bool zero, uint32_t acc, uint32_t w) {
+uint16_t normalized_element(bool poisoned, bool zero, uint32_t acc, uint32_t scale, uint32_t recip) {
   if (poisoned) return kBf16Nan;
   if (zero) return 0;
-  return bf16_from_product(acc, w);
+  return bf16_weighted(acc, scale, recip);
 }
 
 // ATTENTION JOB
@@ -400,9 +406,10 @@ void run_attention(const Descriptor &desc, const MemRead &mem, JobResult &result
     for (uint32_t head = 0; head < heads; ++head) {
       const HeadState &head_state = state[head];
       const bool zero = head_state.empty || head_state.sum == 0;
-      const uint32_t w = fp32_mul(desc.v_scale, fp32_recip(head_state.sum));
+      const uint32_t recip = fp32_recip(head_state.sum);
       for (uint32_t elem = 0; elem < dim; ++elem) {
-        const uint16_t out = normalized_element(head_state.poison, zero, acc[head * dim + elem], w);
+        const uint16_t out =
+            normalized_element(head_state.poison, zero, acc[head * dim + elem], desc.v_scale, recip);
         nan_seen |= is_bf16_nan(out);
         store16(result.out_bytes, 2 * (head * dim + elem), out);
       }
@@ -488,9 +495,9 @@ void run_merge(const Descriptor &desc, const MemRead &mem, JobResult &result) {
         acc[elem] = fp32_scale_add(acc[elem], 0, load32(&body[i][4 * (head * dim + elem)]), shift);
     }
 
-    const uint32_t w = fp32_recip(total);
+    const uint32_t recip = fp32_recip(total);
     for (uint32_t elem = 0; elem < dim; ++elem) {
-      const uint16_t out = normalized_element(poisoned, contributors.empty(), acc[elem], w);
+      const uint16_t out = normalized_element(poisoned, contributors.empty(), acc[elem], kFp32One, recip);
       nan_seen |= is_bf16_nan(out);
       store16(result.out_bytes, 2 * (head * dim + elem), out);
     }
@@ -605,6 +612,47 @@ uint16_t bf16_from_product(uint32_t acc, uint32_t w) {
   return static_cast<uint16_t>(round_binary(sign, u128{uint64_t{x.sig} * y.sig}, x.exp + y.exp, 7));
 }
 
+Weight weight_product(uint32_t scale, uint32_t recip) {
+  const Fp32 x = unpack(scale);
+  const Fp32 y = unpack(recip);
+  Weight w;
+  w.sign = x.sign != y.sign;
+  w.nan = x.nan || y.nan || (x.inf && !y.inf && y.sig == 0) || (y.inf && !x.inf && x.sig == 0);
+  w.inf = !w.nan && (x.inf || y.inf);
+  if (w.nan || w.inf || x.sig == 0 || y.sig == 0) return w;
+
+  u128 sig = u128{uint64_t{x.sig} * y.sig};
+  int32_t exp = x.exp + y.exp;
+  const int drop = msb_index(sig) - 23;
+  if (drop > 0) {
+    const u128 rest = sig & ((u128{1} << drop) - 1);
+    const u128 half = u128{1} << (drop - 1);
+    sig >>= drop;
+    exp += drop;
+    if (rest > half || (rest == half && (sig & 1) != 0)) sig += 1;
+  } else {
+    sig <<= -drop;
+    exp += drop;
+  }
+  if ((sig >> 24) != 0) {
+    sig >>= 1;
+    ++exp;
+  }
+  w.sig = static_cast<uint32_t>(sig);
+  w.exp = exp;
+  return w;
+}
+
+uint16_t bf16_weighted(uint32_t acc, uint32_t scale, uint32_t recip) {
+  const Fp32 a = unpack(acc);
+  const Weight w = weight_product(scale, recip);
+  const bool sign = a.sign != w.sign;
+  if (a.nan || w.nan) return kBf16Nan;
+  if ((a.inf && !w.inf && w.sig == 0) || (w.inf && !a.inf && a.sig == 0)) return kBf16Nan;
+  if (a.inf || w.inf) return sign ? 0xff80u : 0x7f80u;
+  return static_cast<uint16_t>(round_binary(sign, u128{uint64_t{a.sig} * w.sig}, a.exp + w.exp, 7));
+}
+
 uint32_t fp32_ceil_saturated(uint32_t bits) {
   const Fp32 value = unpack(bits);
   int64_t ceiling = 0;
@@ -662,8 +710,15 @@ ScoreConstant score_constant(uint32_t k_scale, uint32_t head_dim) {
   const bool reduced = head_dim == 16 || head_dim == 32;
   const uint64_t scale_sig = head_dim == 16 || head_dim == 64 ? kScaleSig64 : kScaleSig128;
   const int32_t scale_exp = reduced ? kScaleExp + 1 : kScaleExp;
-  constant.sig = static_cast<uint32_t>((uint64_t{scale.sig} * scale_sig) >> 24);
-  constant.exp = scale.exp + scale_exp + 24;
+  // A subnormal K_SCALE is normalized first, so C_sig keeps 31 or 32 significant bits.
+  uint32_t sig = scale.sig;
+  int32_t exp = scale.exp;
+  while (sig != 0 && sig < (1u << 23)) {
+    sig <<= 1;
+    --exp;
+  }
+  constant.sig = static_cast<uint32_t>((uint64_t{sig} * scale_sig + (uint64_t{1} << 23)) >> 24);
+  constant.exp = exp + scale_exp + 24;
   return constant;
 }
 
@@ -694,7 +749,7 @@ Score score(const uint16_t *query, const uint8_t *key_row, Fmt fmt, uint32_t hea
   const bool negative = (raw.sum < 0) != constant.sign;
   const u128 magnitude = static_cast<u128>(raw.sum < 0 ? -raw.sum : raw.sum) * constant.sig;
   const int64_t shift = int64_t{raw.exp} + constant.exp + kScoreFracBits;
-  result.value = floor_saturated(negative, magnitude, shift);
+  result.value = round_saturated(negative, magnitude, shift);
   return result;
 }
 

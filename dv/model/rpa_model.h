@@ -92,6 +92,21 @@ uint32_t fp32_scale_add(uint32_t a, uint32_t ka, uint32_t b, uint32_t kb);
 uint32_t fp32_recip(uint32_t a);
 uint16_t bf16_from_product(uint32_t acc, uint32_t w);
 
+// Output weight w = scale * recip rounded to 24 significant bits with no exponent limit: a
+// normalized sig (bit 23 set) times 2^exp, zero with sig 0, or NaN or an infinity.
+struct Weight {
+  bool sign = false;
+  bool nan = false;
+  bool inf = false;
+  uint32_t sig = 0;
+  int32_t exp = 0;
+};
+
+Weight weight_product(uint32_t scale, uint32_t recip);
+
+// Normalized output element: acc times w rounded once to BF16. A merge passes scale 1.0.
+uint16_t bf16_weighted(uint32_t acc, uint32_t scale, uint32_t recip);
+
 // A score as the softmax takes it. A finite score is value * 2^-24 with value from -2^40 to
 // 2^40 - 1. Poison stands for NaN and plus infinity, neg_inf for minus infinity, and value is zero
 // with either flag.

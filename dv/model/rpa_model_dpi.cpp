@@ -95,6 +95,18 @@ unsigned short rpa_dpi_bf16_product(unsigned int acc, unsigned int w) {
   return rpa::bf16_from_product(acc, w);
 }
 
+unsigned short rpa_dpi_bf16_weighted(unsigned int acc, unsigned int scale, unsigned int recip) {
+  return rpa::bf16_weighted(acc, scale, recip);
+}
+
+// Flags {nan, infinite, zero, sign} in bits 3 to 0
+void rpa_dpi_weight(unsigned int scale, unsigned int recip, unsigned int *flags, unsigned int *sig, int *exp) {
+  const rpa::Weight w = rpa::weight_product(scale, recip);
+  *flags = (w.nan ? 8u : 0u) | (w.inf ? 4u : 0u) | (!w.nan && !w.inf && w.sig == 0 ? 2u : 0u) | (w.sign ? 1u : 0u);
+  *sig = w.sig;
+  *exp = w.exp;
+}
+
 // SCORES
 // Only the first head_dim elements of the query and key vectors are read.
 void rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, unsigned int fmt, unsigned int head_dim,

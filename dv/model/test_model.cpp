@@ -21,6 +21,7 @@ unsigned int rpa_dpi_fp32_mul(unsigned int a, unsigned int b);
 unsigned int rpa_dpi_scale_add(unsigned int a, unsigned int ka, unsigned int b, unsigned int kb);
 unsigned int rpa_dpi_recip(unsigned int a);
 unsigned short rpa_dpi_bf16_product(unsigned int acc, unsigned int w);
+unsigned short rpa_dpi_bf16_weighted(unsigned int acc, unsigned int scale, unsigned int recip);
 void rpa_dpi_score(const svBitVecVal *query, const svBitVecVal *key, unsigned int fmt, unsigned int head_dim,
                    unsigned int k_scale, svBitVecVal *score);
 void rpa_dpi_softmax_page(svBit *empty, svBit *poison, int *runmax, unsigned int *sum,
@@ -413,6 +414,34 @@ void check_bf16_product() {
   }
 }
 
+// w = scale * recip keeps 24 significant bits whatever its exponent, so a subnormal V_SCALE or a
+// weight beyond the FP32 range loses nothing before the one BF16 rounding.
+void check_bf16_weighted() {
+  for (int i = 0; i < 1000000; ++i) {
+    const uint32_t acc = random_fp32();
+    uint32_t scale = random_fp32();
+    uint32_t recip = random_fp32();
+    if (random_below(2) == 0) scale = (random_u32() & 0x807fffffu) >> random_below(23);
+    if (random_below(2) == 0) recip = (random_below(40) + 100) << 23 | (random_u32() & 0x807fffffu);
+    const double exact_weight = static_cast<double>(as_float(scale)) * static_cast<double>(as_float(recip));
+    double weight = exact_weight;
+    if (std::isfinite(exact_weight) && exact_weight != 0.0) {
+      const int quantum = std::ilogb(exact_weight) - 23;
+      weight = std::ldexp(std::nearbyint(std::ldexp(exact_weight, -quantum)), quantum);
+    }
+    const double product = static_cast<double>(as_float(acc)) * weight;
+    const bool exact_zero = !std::isnan(product) && (fp32_is_zero(acc) || weight == 0.0);
+    const uint16_t expected = bf16_host_round(product, exact_zero);
+    const uint16_t got = rpa::bf16_weighted(acc, scale, recip);
+    check(got == expected, "bf16_weighted", "0x%08x * 0x%08x * 0x%08x = 0x%04x, expected 0x%04x", acc, scale, recip,
+          got, expected);
+  }
+
+  // The smallest V_SCALE and l = 2 give w = 2^-150, which FP32 would round to zero
+  check(rpa::bf16_weighted(0x7b800000u, 0x00000001u, 0x3f000000u) == 0x3080, "bf16_weighted", "w = 2^-150");
+  check(rpa::bf16_weighted(0x3f800000u, 0x3f800000u, 0x00000001u) == 0x0000, "bf16_weighted", "w = 2^-149");
+}
+
 void check_exp2_table() {
   for (uint32_t j = 0; j < 64; ++j) {
     const double exact = std::ldexp(std::exp2(j / 64.0), 27);
@@ -516,7 +545,7 @@ void check_align_sum() {
 }
 
 // SCORE REFERENCE
-// The reference takes S through doubles, C_sig through long double and the final floor through
+// The reference takes S through doubles, C_sig through long double and the final rounding through
 // BigInt bits, where the model works in 128-bit integers.
 constexpr int64_t kScoreUnit = int64_t{1} << 24;
 constexpr int64_t kScoreTop = (int64_t{1} << 40) - 1;
@@ -592,20 +621,30 @@ void scale_of(uint32_t dim, uint64_t &sig, int &exp) {
 }
 
 uint64_t constant_sig(uint32_t scale_sig, uint64_t c_sig) {
-  return static_cast<uint64_t>(std::floor(std::ldexp(static_cast<long double>(scale_sig) * c_sig, -24)));
+  return static_cast<uint64_t>(std::floor(std::ldexp(static_cast<long double>(scale_sig) * c_sig, -24) + 0.5L));
 }
 
-// floor(value * 2^shift) saturated to the score range
-int64_t big_floor_score(const BigInt &value, int shift) {
+// K_SCALE with a subnormal significand moved up to bit 23
+Element normalized(Element element) {
+  while (element.sig != 0 && element.sig < (1u << 23)) {
+    element.sig <<= 1;
+    --element.exp;
+  }
+  return element;
+}
+
+// value * 2^shift rounded to the nearest integer, ties up, saturated to the score range
+int64_t big_round_score(const BigInt &value, int shift) {
   if (value.zero()) return 0;
   const int msb = value.msb();
   if (msb + shift >= 40) return value.negative ? kScoreBottom : kScoreTop;
   int64_t whole = 0;
   for (int i = msb; i >= std::max(0, -shift); --i) whole = 2 * whole + (value.bit(i) ? 1 : 0);
   if (shift > 0) whole *= int64_t{1} << shift;
-  if (!value.negative) return whole;
-  const bool fraction = shift < 0 && value.any_below(-shift);
-  return -whole - (fraction ? 1 : 0);
+  const bool half = shift < 0 && value.bit(-shift - 1);
+  const bool below = shift < -1 && value.any_below(-shift - 1);
+  if (!value.negative) return std::min(whole + (half ? 1 : 0), kScoreTop);
+  return -whole - (half && below ? 1 : 0);
 }
 
 struct RawScore {
@@ -655,7 +694,7 @@ RawScore raw_score(const uint16_t *query, const uint8_t *key, Fmt fmt, uint32_t 
 
 rpa::Score spec_score(const uint16_t *query, const uint8_t *key, Fmt fmt, uint32_t dim, uint32_t k_scale) {
   const RawScore raw = raw_score(query, key, fmt, dim);
-  const Element scale = element_fp32(k_scale);
+  const Element scale = normalized(element_fp32(k_scale));
   rpa::Score result;
 
   // Special rules
@@ -683,7 +722,7 @@ rpa::Score spec_score(const uint16_t *query, const uint8_t *key, Fmt fmt, uint32
   const BigInt product =
       big_add(big_from(magnitude * (job_sig >> 16), 16, negative), big_from(magnitude * (job_sig & 0xffffu), 0, negative));
   const int shift = dim <= 32 ? raw.emax + scale.exp : raw.emax + scale.exp - 1;
-  result.value = big_floor_score(product, shift);
+  result.value = big_round_score(product, shift);
   return result;
 }
 
@@ -750,9 +789,10 @@ void check_score() {
   const rpa::ScoreConstant one64 = rpa::score_constant(0x3f800000u, 64);
   const rpa::ScoreConstant least64 = rpa::score_constant(0x00000001u, 64);
   const rpa::ScoreConstant least128 = rpa::score_constant(0x80000001u, 128);
-  check(!one64.sign && one64.sig == 0x5c551d94u && one64.exp == -33, "score constant", "K_SCALE 1, d 64");
-  check(least64.sig == 184 && least64.exp == -159 && !least64.sign, "score constant", "K_SCALE 2^-149, d 64");
-  check(least128.sig == 130 && least128.exp == -159 && least128.sign, "score constant", "K_SCALE -2^-149, d 128");
+  check(!one64.sign && one64.sig == 0x5c551d95u && one64.exp == -33, "score constant", "K_SCALE 1, d 64");
+  check(least64.sig == 0x5c551d95u && least64.exp == -182 && !least64.sign, "score constant", "K_SCALE 2^-149, d 64");
+  check(least128.sig == 0x4149f6f6u && least128.exp == -182 && least128.sign, "score constant",
+        "K_SCALE -2^-149, d 128");
   const std::vector<uint32_t> directed_scales = {0x3f800000u, 0xbf800000u, 0, 0x80000000u, 1, 0x80000001u,
                                                  0x007fffffu, 0x00800000u, 0x7f7fffffu, kPosInf, kNegInf,
                                                  kFp32Nan, 0xffc00001u};
@@ -760,7 +800,7 @@ void check_score() {
     const uint32_t k_scale = i < static_cast<int>(directed_scales.size()) ? directed_scales[i] : random_fp32();
     for (const uint32_t dim : {16u, 32u, 64u, 128u}) {
       const rpa::ScoreConstant got = rpa::score_constant(k_scale, dim);
-      const Element scale = element_fp32(k_scale);
+      const Element scale = normalized(element_fp32(k_scale));
       bool ok = got.nan == scale.nan && got.inf == scale.inf && got.sign == scale.negative;
       if (!scale.nan && !scale.inf) {
         uint64_t c_sig = 0;
@@ -785,22 +825,22 @@ void check_score() {
     int64_t value;
   };
   const std::vector<Worked> worked = {
-      {"1 * 1, d 64", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 3025550},
+      {"1 * 1, d 64", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 3025551},
       {"1 * 1, d 64, K_SCALE -1", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, 0xbf800000u, false, false, -3025551},
       {"1 * 1, d 128", Fmt::Bf16, 128, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 2139387},
-      {"1 * 1, d 128, K_SCALE -1", Fmt::Bf16, 128, {{0x3f80, 0x3f80}}, 0xbf800000u, false, false, -2139388},
-      {"1 * 1, d 16", Fmt::Bf16, 16, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 6051101},
-      {"1 * 1, d 32", Fmt::Bf16, 32, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 4278774},
-      {"1 * 1, FP8 key", Fmt::Fp8, 64, {{0x3f80, 0x38}}, 0x3f800000u, false, false, 3025550},
+      {"1 * 1, d 128, K_SCALE -1", Fmt::Bf16, 128, {{0x3f80, 0x3f80}}, 0xbf800000u, false, false, -2139387},
+      {"1 * 1, d 16", Fmt::Bf16, 16, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 6051102},
+      {"1 * 1, d 32", Fmt::Bf16, 32, {{0x3f80, 0x3f80}}, 0x3f800000u, false, false, 4278775},
+      {"1 * 1, FP8 key", Fmt::Fp8, 64, {{0x3f80, 0x38}}, 0x3f800000u, false, false, 3025551},
       {"lane 29 below kept", Fmt::Bf16, 64, {{0x3f80, 0x3f80}, {0x3100, 0x3f80}}, 0x48800000u, false, false,
-       793129987525},
+       793129988037},
       {"lane 30 below dropped", Fmt::Bf16, 64, {{0x3f80, 0x3f80}, {0x3080, 0x3f80}}, 0x48800000u, false, false,
-       793129986048},
-      {"K_SCALE 2^-149", Fmt::Bf16, 64, {{0x7180, 0x5d80}}, 0x00000001u, false, false, int64_t{368} << 24},
+       793129986560},
+      {"K_SCALE 2^-149", Fmt::Bf16, 64, {{0x7180, 0x5d80}}, 0x00000001u, false, false, 6196328020},
       {"saturated top", Fmt::Bf16, 64, {{0x7180, 0x7180}}, 0x3f800000u, false, false, kScoreTop},
       {"saturated bottom", Fmt::Bf16, 128, {{0x7180, 0xf180}}, 0x3f800000u, false, false, kScoreBottom},
       {"tiny positive", Fmt::Bf16, 64, {{0x0001, 0x0001}}, 0x00000001u, false, false, 0},
-      {"tiny negative", Fmt::Bf16, 64, {{0x0001, 0x8001}}, 0x00000001u, false, false, -1},
+      {"tiny negative", Fmt::Bf16, 64, {{0x0001, 0x8001}}, 0x00000001u, false, false, 0},
       {"zero raw", Fmt::Bf16, 64, {}, 0x3f800000u, false, false, 0},
       {"zero raw, K_SCALE -1", Fmt::Bf16, 64, {}, 0xbf800000u, false, false, 0},
       {"finite raw, K_SCALE -0", Fmt::Bf16, 64, {{0x3f80, 0x3f80}}, 0x80000000u, false, false, 0},
@@ -874,9 +914,9 @@ void check_score() {
       continue;
     }
 
-    // Alignment, constant and floor errors
+    // Alignment, constant and rounding errors
     const RawScore raw = raw_score(query.data(), key.data(), fmt, dim);
-    const Element scale = element_fp32(k_scale);
+    const Element scale = normalized(element_fp32(k_scale));
     uint64_t c_sig = 0;
     int c_exp = 0;
     scale_of(dim, c_sig, c_exp);
@@ -884,9 +924,9 @@ void check_score() {
     const long double c_true = kLog2e / std::sqrt(static_cast<long double>(dim));
     const long double real = raw.exact * k_value * c_true;
     const uint64_t job_sig = constant_sig(scale.sig, c_sig);
-    const long double constant_error = job_sig == 0 ? 0.0L : std::ldexp(1.0L, -31) + 1.0L / job_sig;
+    const long double constant_error = job_sig == 0 ? 0.0L : std::ldexp(1.0L, -32) + 0.5L / job_sig;
     const long double bound = dim * static_cast<long double>(raw.largest) * std::ldexp(1.0L, -15) * std::fabs(k_value) * c_true * 1.01L +
-                              std::fabs(real) * (constant_error + std::ldexp(1.0L, -50)) + std::ldexp(1.0L, -24);
+                              std::fabs(real) * (constant_error + std::ldexp(1.0L, -50)) + std::ldexp(1.0L, -25);
     const long double value = std::ldexp(static_cast<long double>(got.value), -24);
     if (got.value == kScoreTop || got.value == kScoreBottom) {
       ++saturated;
@@ -1474,7 +1514,8 @@ void check_dpi() {
     const uint32_t kb = random_below(512);
     check(rpa_dpi_fp32_mul(a, b) == rpa::fp32_mul(a, b) && rpa_dpi_recip(a) == rpa::fp32_recip(a) &&
               rpa_dpi_scale_add(a, ka, b, kb) == rpa::fp32_scale_add(a, ka, b, kb) &&
-              rpa_dpi_bf16_product(a, b) == rpa::bf16_from_product(a, b),
+              rpa_dpi_bf16_product(a, b) == rpa::bf16_from_product(a, b) &&
+              rpa_dpi_bf16_weighted(a, b, ka) == rpa::bf16_weighted(a, b, ka),
           "dpi scalar", "operands 0x%08x 0x%08x", a, b);
   }
 
@@ -1490,16 +1531,16 @@ void check_dpi() {
       return unpack(out, 0, 43);
     };
     const ScoreRows one = score_rows(Fmt::Bf16, 64, {{0x3f80, 0x3f80}});
-    const ScoreRows tiny = score_rows(Fmt::Bf16, 64, {{0x0001, 0x8001}});
+    const ScoreRows minus_one = score_rows(Fmt::Bf16, 64, {{0x3f80, 0xbf80}});
     const ScoreRows plus_inf = score_rows(Fmt::Bf16, 64, {{0x7f80, 0x3f80}});
     const ScoreRows bottom = score_rows(Fmt::Bf16, 128, {{0x7180, 0xf180}});
     const ScoreRows reduced = score_rows(Fmt::Fp8, 16, {{0x3f80, 0x38}});
-    check(dpi_score(one, Fmt::Bf16, 64, 0x3f800000u) == 3025550, "dpi score", "positive value");
-    check(dpi_score(tiny, Fmt::Bf16, 64, 0x00000001u) == (uint64_t{1} << 41) - 1, "dpi score", "value -1");
+    check(dpi_score(one, Fmt::Bf16, 64, 0x3f800000u) == 3025551, "dpi score", "positive value");
+    check(dpi_score(minus_one, Fmt::Bf16, 64, 0x34800000u) == (uint64_t{1} << 41) - 1, "dpi score", "value -1");
     check(dpi_score(bottom, Fmt::Bf16, 128, 0x3f800000u) == uint64_t{1} << 40, "dpi score", "value -2^40");
     check(dpi_score(plus_inf, Fmt::Bf16, 64, 0x3f800000u) == uint64_t{1} << 42, "dpi score", "poison");
     check(dpi_score(plus_inf, Fmt::Bf16, 64, 0xbf800000u) == uint64_t{1} << 41, "dpi score", "neg_inf");
-    check(dpi_score(reduced, Fmt::Fp8, 16, 0x3f800000u) == 6051101, "dpi score", "d 16");
+    check(dpi_score(reduced, Fmt::Fp8, 16, 0x3f800000u) == 6051102, "dpi score", "d 16");
   }
 
   for (int i = 0; i < 4000; ++i) {
@@ -2345,6 +2386,7 @@ int main(int argc, char **argv) {
   check_decoders();
   check_fp32_ops();
   check_bf16_product();
+  check_bf16_weighted();
   check_exp2_table();
   check_ceiling();
   check_align_sum();

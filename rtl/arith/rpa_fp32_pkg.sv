@@ -12,7 +12,8 @@ package rpa_fp32_pkg;
   // The LSB of an unpacked significand has weight 2^(field - 150), with field 0 read as 1.
   localparam int Fp32LsbBias = Fp32Bias + Fp32FracBits;
 
-  // Exponents of operands, products and quotients stay within -344 and 255.
+  // Exponents stay within -471 and 383, the range of a product of an FP32 operand and an
+  // output weight.
   localparam int unsigned Fp32ExpBits = 10;
 
   // An aligned value keeps the FP32 significand and one guard bit above its sticky bit.
@@ -84,6 +85,23 @@ package rpa_fp32_pkg;
       aligned.exponent = lsb_exponent + fp32_exp_t'(ProductBits - 2);
     end
     return aligned;
+  endfunction
+
+  // RNE rounding of a finite non-zero aligned value to 24 significant bits, with no exponent
+  // limit, as a normalized operand
+  function automatic fp32_operand_t round_wide(input logic sign, input fp32_aligned_t aligned);
+    fp32_operand_t operand;
+    logic [Fp32SigBits:0] sum;
+    logic increment;
+    increment = aligned.sig[0] && (aligned.sticky || aligned.sig[1]);
+    sum = (Fp32SigBits + 1)'(aligned.sig[AlignedBits-1:1]) + (Fp32SigBits + 1)'(increment);
+    operand.sign = sign;
+    operand.sig = sum[Fp32SigBits] ? Fp32SigBits'(1) << Fp32FracBits : sum[Fp32SigBits-1:0];
+    operand.exponent = aligned.exponent - fp32_exp_t'(Fp32FracBits) + fp32_exp_t'(sum[Fp32SigBits]);
+    operand.nan = 1'b0;
+    operand.infinite = 1'b0;
+    operand.zero = 1'b0;
+    return operand;
   endfunction
 
   // RNE rounding of a finite non-zero aligned value to FP32, or to BF16 in the low half.

@@ -1,4 +1,4 @@
-// Scales one exact half sum by the job constant and floors it to the 2^-24 score grid.
+// Scales one exact half sum by the job constant and rounds it to the 2^-24 score grid.
 module rpa_score_scale
   import rpa_pkg::*;
 #(
@@ -32,7 +32,8 @@ module rpa_score_scale
   localparam int unsigned ProductRows = ConstWidth + 1;
   localparam int unsigned LowWidth = (ProductWidth + 1) / 2;
   localparam int unsigned HighWidth = ProductWidth - LowWidth;
-  localparam int unsigned WideWidth = ProductWidth + ScoreWidth;
+  localparam int unsigned HalfWidth = ScoreWidth + 1;  // the score and its half bit
+  localparam int unsigned WideWidth = ProductWidth + HalfWidth;
   localparam int unsigned RightWidth = $clog2(WideWidth + 1);
   localparam int unsigned DistanceWidth = ShiftBaseWidth + 1;
   localparam int unsigned Latency = 5;
@@ -57,7 +58,7 @@ module rpa_score_scale
 
   // STAGE S1: OPERANDS, SPECIAL VALUES AND CARRY-SAVE PRODUCT
   // For a negative scale the sum is inverted and the multiplier added once,
-  // which gives (-S) * C_sig before the floor.
+  // which gives (-S) * C_sig before the rounding.
   logic [SumWidth-1:0] operand;
   logic [ProductRows-1:0][ProductWidth-1:0] rows;
   logic [1:0][ProductWidth-1:0] product_pair_d;
@@ -169,23 +170,24 @@ module rpa_score_scale
     outcome_3    <= outcome_2;
   end
 
-  // STAGE S4: FLOOR SHIFT AND RANGE
-  // floor(P * 2^(ScoreWidth - right)) is the arithmetic right shift of
-  // P * 2^ScoreWidth. It fits the score when P has no significant bit at or
-  // above bit right - 1, counting from the sign, and a zero product always fits.
+  // STAGE S4: SHIFT AND RANGE
+  // floor(P * 2^(HalfWidth - right)) is the arithmetic right shift of
+  // P * 2^HalfWidth, the score with one bit below its LSB. The score fits
+  // when P has no significant bit at or above bit right - 1, counting from
+  // the sign, and a zero product always fits.
   logic [WideWidth-1:0] wide;
-  score_value_t shifted;
+  logic signed [HalfWidth-1:0] shifted;
   product_t magnitude;
   product_t range_mask;
   logic overflow_d;
-  score_value_t value_4;
+  logic signed [HalfWidth-1:0] value_4;
   logic overflow_4;
   logic negative_4;
   logic poison_4;
   logic neg_inf_4;
 
-  assign wide = {product_3, ScoreWidth'(0)};
-  assign shifted = ScoreWidth'($signed(wide) >>> right_3);
+  assign wide = {product_3, HalfWidth'(0)};
+  assign shifted = HalfWidth'($signed(wide) >>> right_3);
   assign magnitude = product_3 ^ {ProductWidth{product_3[ProductWidth-1]}};
 
   for (genvar bit_index = 0; bit_index < ProductWidth; bit_index++) begin : g_mask
@@ -202,11 +204,20 @@ module rpa_score_scale
     neg_inf_4  <= outcome_3.neg_inf;
   end
 
-  // STAGE S5: SATURATION AND SPECIAL VALUES
+  // STAGE S5: ROUNDING, SATURATION AND SPECIAL VALUES
+  // The half bit rounds to nearest with ties up. Only the largest score can
+  // carry out of range, and it saturates to itself.
   localparam score_value_t ValueMax = {1'b0, {(ScoreWidth - 1) {1'b1}}};
   localparam score_value_t ValueMin = {1'b1, {(ScoreWidth - 1) {1'b0}}};
 
+  score_value_t floor_4;
+  logic half_4;
+  score_value_t rounded;
   score_t score_d;
+
+  assign floor_4 = value_4[HalfWidth-1:1];
+  assign half_4  = value_4[0] && (floor_4 != ValueMax);
+  assign rounded = floor_4 + ScoreWidth'(half_4);
 
   always_comb begin
     score_d.poison  = poison_4;
@@ -216,7 +227,7 @@ module rpa_score_scale
     end else if (overflow_4) begin
       score_d.value = negative_4 ? ValueMin : ValueMax;
     end else begin
-      score_d.value = value_4;
+      score_d.value = rounded;
     end
   end
 

@@ -31,8 +31,6 @@ module rpa_score_unit
   localparam int unsigned ConstWidth = 32;
   localparam int unsigned ShiftBaseWidth = 10;
   localparam int unsigned KSigWidth = rpa_fp32_pkg::Fp32SigBits;
-  localparam int unsigned KFracWidth = rpa_fp32_pkg::Fp32FracBits;
-  localparam int unsigned KFieldWidth = rpa_fp32_pkg::Fp32FieldBits;
 
   typedef logic signed [ShiftBaseWidth-1:0] shift_base_t;
 
@@ -50,19 +48,18 @@ module rpa_score_unit
   localparam logic [ConstWidth-1:0] LongConstant = scale_sig(Lanes);
   localparam logic [ConstWidth-1:0] ShortConstant = scale_sig(Lanes / 2);
 
-  // The score is floor(S * C_sig * 2^sh) in steps of 2^-24, with
+  // The score is round(S * C_sig * 2^sh) in steps of 2^-24, with
   // sh = Emax + E_K + exp(c_d) + 24 + 24 - SumFrac, and the scale path takes
-  // the right shift ScoreWidth - sh as its base less Emax. E_K is the field
-  // less 150, with field 0 read as 1.
+  // the right shift ScoreWidth - sh as its base less Emax. E_K is the weight of
+  // the LSB of the normalized K_SCALE significand.
   function automatic int shift_origin(input int unsigned dim);
-    return int'(ScoreWidth + SumFrac) - int'(KSigWidth + ScoreFracBits) - scale_exp(dim) +
-        rpa_fp32_pkg::Fp32LsbBias;
+    return int'(ScoreWidth + SumFrac) - int'(KSigWidth + ScoreFracBits) - scale_exp(dim);
   endfunction
 
   localparam int LongOrigin = shift_origin(Lanes);
   localparam int ShortOrigin = shift_origin(Lanes / 2);
 
-  // C_sig = floor(M_K * c_sig / 2^24) comes out of the scale path with Emax 0.
+  // C_sig = round(M_K * c_sig / 2^24) comes out of the scale path with Emax 0.
   localparam shift_base_t ConstantShift = shift_base_t'(ScoreWidth + KSigWidth);
 
   // LANE COUNT
@@ -93,27 +90,14 @@ module rpa_score_unit
   } score_pair_t;
 
   // K_SCALE DECODE
-  logic [KFieldWidth-1:0] k_field;
-  logic [KFracWidth-1:0] k_frac;
-  logic [KFieldWidth-1:0] k_field_read;
-  logic k_negative_d;
-  logic k_nan_d;
-  logic k_inf_d;
-  logic k_zero_d;
-  logic [KSigWidth-1:0] k_sig_d;
+  // A subnormal K_SCALE is normalized like any FP32 operand, so that C_sig
+  // keeps its full width.
+  rpa_fp32_pkg::fp32_operand_t k_operand;
   shift_base_t shift_base_d;
 
-  assign k_field = compute_job.desc.k_scale[KFracWidth+:KFieldWidth];
-  assign k_frac = compute_job.desc.k_scale[KFracWidth-1:0];
-  assign k_negative_d = compute_job.desc.k_scale[KFracWidth+KFieldWidth];
-  assign k_nan_d = (k_field == '1) && (k_frac != '0);
-  assign k_inf_d = (k_field == '1) && (k_frac == '0);
-  assign k_zero_d = (k_field == '0) && (k_frac == '0);
-  assign k_sig_d = {k_field != '0, k_frac};
-
-  assign k_field_read = (k_field == '0) ? KFieldWidth'(1) : k_field;
+  assign k_operand = rpa_fp32_pkg::fp32_unpack(compute_job.desc.k_scale);
   assign shift_base_d = shift_base_t'(compute_job.desc.dim128 ? LongOrigin : ShortOrigin)
-      - shift_base_t'({1'b0, k_field_read});
+      - shift_base_t'(k_operand.exponent);
 
   // JOB FIELDS
   // The fields are registered, and a job starts one cycle after active rises.
@@ -143,11 +127,11 @@ module rpa_score_unit
     fmt         <= compute_job.desc.fmt;
     dim128      <= compute_job.desc.dim128;
     heads       <= compute_job.desc.heads;
-    k_negative  <= k_negative_d;
-    k_nan       <= k_nan_d;
-    k_inf       <= k_inf_d;
-    k_zero      <= k_zero_d;
-    k_sig       <= k_sig_d;
+    k_negative  <= k_operand.sign;
+    k_nan       <= k_operand.nan;
+    k_inf       <= k_operand.infinite;
+    k_zero      <= k_operand.zero;
+    k_sig       <= k_operand.sig;
     shift_base  <= shift_base_d;
     issue_split <= (compute_job.desc.fmt == FMT_FP8) && !compute_job.desc.dim128;
     issue_long  <= (compute_job.desc.fmt == FMT_BF16) && compute_job.desc.dim128;

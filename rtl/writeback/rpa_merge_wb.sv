@@ -123,7 +123,8 @@ module rpa_merge_wb
   logic [NumHeads-1:0] nan_heads;
   logic [NumHeads-1:0] zero_heads;
   logic [NumHeads-1:0] need;
-  fp32_t [NumHeads-1:0] head_value;  // merged sum, then weight
+  fp32_t [NumHeads-1:0] head_total;  // merged sums
+  rpa_fp32_pkg::fp32_operand_t [NumHeads-1:0] head_weight;
   logic [NumHeads-1:0] weight_ready;
   logic weight_started;
   logic weight_start;
@@ -136,7 +137,7 @@ module rpa_merge_wb
   fp32_t op_value;
   logic result_valid;
   head_t result_head;
-  fp32_t result_value;
+  rpa_fp32_pkg::fp32_operand_t result_weight;
 
   // OUTPUT
   logic header_enable;
@@ -319,7 +320,7 @@ module rpa_merge_wb
       .store_re    (merge_re),
       .store_raddr (merge_raddr),
       .store_rdata (store_rdata),
-      .total       (head_value),
+      .total       (head_total),
       .total_valid (total_valid),
       .total_head  (total_head),
       .total_value (total_value),
@@ -374,7 +375,7 @@ module rpa_merge_wb
       .start      (weight_start),
       .scaled     (!job_merge),
       .need       (need),
-      .sum        (job_merge ? head_value : head_sums),
+      .sum        (job_merge ? head_total : head_sums),
       .write_valid(weight_write),
       .write_head (weight_head),
       .write_value(weight_value),
@@ -395,9 +396,14 @@ module rpa_merge_wb
   end
 
   always_ff @(posedge clk) begin
-    if (total_valid) head_value[total_head] <= total_value;
-    if (weight_write) head_value[weight_head] <= weight_value;
-    if (result_valid) head_value[result_head] <= result_value;
+    if (total_valid) head_total[total_head] <= total_value;
+  end
+
+  // A merge weight is the reciprocal alone, and an attention weight keeps the
+  // exponent of its value scale product.
+  always_ff @(posedge clk) begin
+    if (weight_write) head_weight[weight_head] <= rpa_fp32_pkg::fp32_unpack(weight_value);
+    if (result_valid) head_weight[result_head] <= result_weight;
   end
 
   // PARTIAL HEADER
@@ -442,7 +448,7 @@ module rpa_merge_wb
       .body_start   (body_start),
       .nan_heads    (nan_heads),
       .zero_heads   (zero_heads),
-      .weight       (head_value),
+      .weight       (head_weight),
       .weight_ready (weight_ready),
       .nan_seen     (stream_nan),
       .header_index (header_index),
@@ -453,7 +459,7 @@ module rpa_merge_wb
       .op_value     (op_value),
       .result_valid (result_valid),
       .result_head  (result_head),
-      .result_value (result_value),
+      .result_weight(result_weight),
       .acc_ren      (acc.ren),
       .acc_raddr    (acc.raddr),
       .acc_rdata    (acc.rdata),

@@ -1,4 +1,4 @@
-// Four exact FP32 products against one shared operand, each rounded once to FP32 or BF16.
+// Four exact products against one shared operand, each rounded once to FP32 or BF16.
 module rpa_wb_lanes
   import rpa_pkg::*;
   import rpa_fp32_pkg::*;
@@ -10,17 +10,18 @@ module rpa_wb_lanes
     input logic rst_n,
     input logic clear,
 
-    input logic                  in_valid,
-    input fp32_t [    Lanes-1:0] in_a,
-    input fp32_t                 in_b,
-    input logic                  in_bf16,
-    input logic  [SideWidth-1:0] in_side,
+    input logic                          in_valid,
+    input fp32_t         [    Lanes-1:0] in_a,
+    input fp32_operand_t                 in_b,     // unpacked, with an exponent beyond FP32
+    input logic                          in_bf16,
+    input logic          [SideWidth-1:0] in_side,
 
     // Results leave the rounding stage unregistered, because the RAM write port registers them.
-    output logic                  out_valid,
-    output fp32_t [    Lanes-1:0] out_word,   // BF16 results in the low half
-    output logic                  out_bf16,
-    output logic  [SideWidth-1:0] out_side
+    output logic                          out_valid,
+    output fp32_t         [    Lanes-1:0] out_word,    // BF16 results in the low half
+    output fp32_operand_t                 out_weight,  // lane 0 to 24 bits, no exponent limit
+    output logic                          out_bf16,
+    output logic          [SideWidth-1:0] out_side
 );
 
   localparam int unsigned Digits = Fp32SigBits / 2;
@@ -36,16 +37,14 @@ module rpa_wb_lanes
   // SHARED OPERAND
   // The weight or value scale is the same for all lanes, so its multiples for the
   // radix-4 partial products are formed once.
-  fp32_operand_t b_d;
   fp32_operand_t b_q;
   logic [MultipleBits-1:0] triple_d;
   logic [MultipleBits-1:0] triple_q;
 
-  assign b_d = fp32_unpack(in_b);
-  assign triple_d = MultipleBits'(b_d.sig) + (MultipleBits'(b_d.sig) << 1);
+  assign triple_d = MultipleBits'(in_b.sig) + (MultipleBits'(in_b.sig) << 1);
 
   always_ff @(posedge clk) begin
-    b_q      <= b_d;
+    b_q      <= in_b;
     triple_q <= triple_d;
   end
 
@@ -134,6 +133,16 @@ module rpa_wb_lanes
         out_word[lane] = Fp32PosZero;
       end else begin
         out_word[lane] = round_aligned(flags_q.sign, aligned_q, out_bf16);
+      end
+    end
+
+    // The weight product keeps its exponent, so a subnormal value scale loses no bits.
+    if (lane == 0) begin : g_weight
+      always_comb begin
+        out_weight = round_wide(flags_q.sign, aligned_q);
+        out_weight.nan = flags_q.nan;
+        out_weight.infinite = !flags_q.nan && flags_q.infinite;
+        out_weight.zero = !flags_q.nan && !flags_q.infinite && flags_q.zero;
       end
     end
   end

@@ -1,6 +1,7 @@
 // Output sequence of a job: partial header words, accumulator rows through the lanes, and beat store writes.
 module rpa_wb_stream
   import rpa_pkg::*;
+  import rpa_fp32_pkg::*;
 #(
     parameter  int unsigned Slots     = 16,
     localparam int unsigned SlotWidth = $clog2(Slots)
@@ -17,24 +18,24 @@ module rpa_wb_stream
     input  logic                 header_enable,
     output logic                 header_done,
     input  logic                 body_start,
-    input  logic  [NumHeads-1:0] nan_heads,
-    input  logic  [NumHeads-1:0] zero_heads,
-    input  fp32_t [NumHeads-1:0] weight,
-    input  logic  [NumHeads-1:0] weight_ready,
-    output logic                 nan_seen,
+    input  logic          [NumHeads-1:0] nan_heads,
+    input  logic          [NumHeads-1:0] zero_heads,
+    input  fp32_operand_t [NumHeads-1:0] weight,
+    input  logic          [NumHeads-1:0] weight_ready,
+    output logic                         nan_seen,
 
     // PARTIAL HEADER
     output logic  [3:0] header_index,  // m of head i for i < 8, then l of head i - 8
     input  fp32_t       header_word,
 
     // WEIGHT PRODUCTS
-    input  logic  op_valid,
-    output logic  op_ready,
-    input  head_t op_head,
-    input  fp32_t op_value,
-    output logic  result_valid,
-    output head_t result_head,
-    output fp32_t result_value,
+    input  logic          op_valid,
+    output logic          op_ready,
+    input  head_t         op_head,
+    input  fp32_t         op_value,
+    output logic          result_valid,
+    output head_t         result_head,
+    output fp32_operand_t result_weight,
 
     // ACCUMULATOR READ
     output logic                    acc_ren,
@@ -193,9 +194,10 @@ module rpa_wb_stream
 
   // LANES
   fp32_t [Lanes-1:0] lane_a;
-  fp32_t lane_b;
+  fp32_operand_t lane_b;
   logic out_valid;
   fp32_t [Lanes-1:0] out_word;
+  fp32_operand_t out_weight;
   logic out_bf16;
   lane_side_t out_side;
 
@@ -204,7 +206,8 @@ module rpa_wb_stream
       lane_a[lane] = acc_rdata[HalfWidth*lane_side.half+32*lane+:32];
     end
     if (lane_side.lane.weight_op) lane_a[0] = op_value;
-    lane_b = (lane_side.lane.weight_op || partial) ? v_scale : weight[lane_side.lane.head];
+    lane_b = (lane_side.lane.weight_op || partial) ? fp32_unpack(v_scale)
+        : weight[lane_side.lane.head];
   end
 
   rpa_wb_lanes #(
@@ -220,15 +223,16 @@ module rpa_wb_stream
       .in_bf16  (lane_side.bf16),
       .in_side  (lane_side.lane),
       .out_valid(out_valid),
-      .out_word (out_word),
+      .out_word  (out_word),
+      .out_weight(out_weight),
       .out_bf16 (out_bf16),
       .out_side (out_side)
   );
 
   // WEIGHT RESULTS
-  assign result_valid = out_valid && out_side.weight_op;
-  assign result_head  = out_side.head;
-  assign result_value = out_word[0];
+  assign result_valid  = out_valid && out_side.weight_op;
+  assign result_head   = out_side.head;
+  assign result_weight = out_weight;
 
   // STORE WRITES
   logic body_write;

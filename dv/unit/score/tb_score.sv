@@ -523,10 +523,10 @@ module tb_score #(
   endfunction
 
   // Head 0 holds equal neighbour pairs, so that a key row of opposite pairs
-  // cancels exactly. Head 1 has plus infinity in lane 0.
+  // cancels exactly, and starts with 1.0. Head 1 has plus infinity in lane 0.
   function automatic void fill_scale_case(input score_job job);
     for (int j = 0; j < int'(job.dim); j += 2) begin
-      job.query[j]   = bf16_code(1'($urandom), small_exponent());
+      job.query[j]   = (j == 0) ? 16'h3F80 : bf16_code(1'($urandom), small_exponent());
       job.query[j+1] = job.query[j];
     end
     for (int j = 0; j < int'(job.dim); j++) begin
@@ -540,13 +540,13 @@ module tb_score #(
       end
     end
 
-    // Zero row, and one negative lane alone
+    // Zero row, and -1.0 in one lane alone
     for (int j = 0; j < int'(job.dim); j++) begin
       set_key(job, 8, j, key_zero(job.fmt, 1'($urandom)));
       set_key(job, 9, j, key_zero(job.fmt, 1'b0));
       set_key(job, 14, j, key_zero(job.fmt, 1'b0));
     end
-    set_key(job, 9, 0, key_code(job.fmt, 1'b1, small_exponent()));
+    set_key(job, 9, 0, (job.fmt == FMT_BF16) ? 16'hBF80 : 16'h00B8);
 
     // NaN lanes, and infinities of both signs
     set_key(job, 10, 1, key_nan(job.fmt, 1'b0));
@@ -643,7 +643,9 @@ module tb_score #(
     return {sign, 8'($urandom_range(134, 118)), 23'($urandom)};
   endfunction
 
-  // K_SCALE zero, subnormal, normal from the least to the largest, infinite and NaN
+  // K_SCALE zero, subnormal, normal from the least to the largest, infinite and NaN.
+  // At 2^-22 the -1.0 row of head 0 scores from -0.51 to -1.44 steps of 2^-24,
+  // which round to one step below zero at every head dimension.
   function automatic void add_directed_jobs(input fmt_e fmt, input bit dim128,
                                             ref int unsigned index, ref score_job jobs[$]);
     bit [31:0] k_scales[$];
@@ -654,6 +656,7 @@ module tb_score #(
         32'h007F_FFFF,
         {9'h100, 23'($urandom_range(8388606, 2))},
         32'h0080_0000,
+        32'h3480_0000,
         32'h7F7F_FFFF,
         32'hFF7F_FFFF,
         normal_k_scale(1'b0),

@@ -16,6 +16,18 @@ module tb_writeback;
     input int unsigned acc,
     input int unsigned w
   );
+  import "DPI-C" function shortint unsigned rpa_dpi_bf16_weighted(
+    input int unsigned acc,
+    input int unsigned scale,
+    input int unsigned recip
+  );
+  import "DPI-C" function void rpa_dpi_weight(
+    input int unsigned scale,
+    input int unsigned recip,
+    output int unsigned flags,
+    output int unsigned sig,
+    output int exp
+  );
 
   localparam int unsigned CycleLimit = 4_000_000;
   localparam int unsigned AddLatency = 4;
@@ -355,14 +367,14 @@ module tb_writeback;
   task automatic expect_normalized(Job job);
     for (int head = 0; head < job.heads; head++) begin
       bit zero;
-      int unsigned weight;
-      zero   = job.empty[head] || job.head_sum[head] == 0;
-      weight = rpa_dpi_fp32_mul(job.v_scale, rpa_dpi_recip(job.head_sum[head]));
+      int unsigned recip;
+      zero  = job.empty[head] || job.head_sum[head] == 0;
+      recip = rpa_dpi_recip(job.head_sum[head]);
       for (int elem = 0; elem < job.dim(); elem++) begin
         shortint unsigned value;
         if (job.poison[head]) value = 16'h7FC0;
         else if (zero) value = 0;
-        else value = rpa_dpi_bf16_product(acc_element(job, head, elem), weight);
+        else value = rpa_dpi_bf16_weighted(acc_element(job, head, elem), job.v_scale, recip);
         store16(job, 2 * (head * job.dim() + elem), value);
       end
     end
@@ -404,7 +416,7 @@ module tb_writeback;
       bit contributes[MaxPartials];
       int unsigned total;
       int unsigned sums[HeadDimMax];
-      int unsigned weight;
+      int unsigned recip;
       poisoned = 0;
       any = 0;
       merged_max = -32768;
@@ -440,12 +452,12 @@ module tb_writeback;
           );
         end
       end
-      weight = rpa_dpi_recip(total);
+      recip = rpa_dpi_recip(total);
       for (int elem = 0; elem < job.dim(); elem++) begin
         shortint unsigned value;
         if (poisoned) value = 16'h7FC0;
         else if (!any) value = 0;
-        else value = rpa_dpi_bf16_product(sums[elem], weight);
+        else value = rpa_dpi_bf16_weighted(sums[elem], 32'h3F80_0000, recip);
         store16(job, 2 * (head * job.dim() + elem), value);
       end
     end
@@ -1452,6 +1464,7 @@ module tb_writeback;
   logic lane_in_bf16;
   logic lane_out_valid;
   fp32_t [Lanes-1:0] lane_out_word;
+  rpa_fp32_pkg::fp32_operand_t lane_out_weight;
   logic lane_out_bf16;
   logic [31:0] lane_in_side;
   logic [31:0] lane_out_side;
@@ -1469,11 +1482,12 @@ module tb_writeback;
       .clear    (1'b0),
       .in_valid (lane_in_valid),
       .in_a     (lane_in_a),
-      .in_b     (lane_in_b),
+      .in_b     (rpa_fp32_pkg::fp32_unpack(lane_in_b)),
       .in_bf16  (lane_in_bf16),
       .in_side  (lane_in_side),
       .out_valid(lane_out_valid),
-      .out_word (lane_out_word),
+      .out_word  (lane_out_word),
+      .out_weight(lane_out_weight),
       .out_bf16 (lane_out_bf16),
       .out_side (lane_out_side)
   );
@@ -1527,6 +1541,25 @@ module tb_writeback;
         end
       end
       lane_checked += Lanes;
+
+      // Lane 0 also gives the product to 24 bits with no exponent limit
+      begin
+        int unsigned flags;
+        int unsigned sig;
+        int exp;
+        rpa_fp32_pkg::fp32_operand_t seen;
+        seen = lane_out_weight;
+        rpa_dpi_weight(lane_sent_b[0], lane_sent_a[0][0], flags, sig, exp);
+        if ({seen.nan, seen.infinite, seen.zero, seen.sign} != 4'(flags)
+            || (flags[3:1] == 3'b000 && (seen.sig != 24'(sig) || int'(seen.exponent) != exp))) begin
+          if (errors < 20) begin
+            $error("lane weight(%h * %h) = flags %b sig %h exp %0d, expected flags %b sig %h exp %0d",
+                   lane_sent_b[0], lane_sent_a[0][0], {seen.nan, seen.infinite, seen.zero, seen.sign},
+                   seen.sig, seen.exponent, 4'(flags), sig, exp);
+          end
+          errors++;
+        end
+      end
       void'(lane_sent_a.pop_front());
       void'(lane_sent_b.pop_front());
       void'(lane_sent_bf16.pop_front());
