@@ -569,3 +569,32 @@ text, and worked the cases below through them.
        carries, picked by AND-OR gates), and a format flag copy per lane
        pair for the multiplier operand selects. No stage or cycle was added.
      - ``make synth``, ``make unit-value unit-score``
+   * - N5
+     - A subnormal ``K_SCALE`` went into the job constant with its
+       significand as it stands, so C_sig kept only a few significant bits
+       and every score of the job came out up to 0.4% too small. A job at
+       2^-149 wrote 5.18 ulp from float64.
+     - medium
+     - The K_SCALE decode normalizes the significand and lowers the
+       exponent to match, and C_sig is rounded to nearest (numerics,
+       Scores).
+     - ``top-accuracy_subnormal_k``, ``unit-score``, ``unit-model``
+   * - N6
+     - The score was the floor of V, so tiny scores of opposite signs went
+       to 0 and -2^-24 and got probabilities that differed in the last bit.
+       Two tokens with exactly cancelling values wrote 2^-25 where float64
+       gives zero.
+     - medium
+     - V is rounded to the nearest integer with ties up, through one bit
+       more in S4 and an increment in S5 of the scale path (numerics,
+       Scores).
+     - ``top-accuracy_tiny_scores``, ``top-numerics_extremes``,
+       ``unit-score``
+   * - N7
+     - The output weight ``V_SCALE * recip(l)`` was rounded to FP32, so a
+       subnormal ``V_SCALE`` left it on the subnormal grid. At 2^-149 and
+       l = 2 it rounded to zero and the job wrote zeros.
+     - medium
+     - The weight is rounded to 24 bits with its 10-bit exponent kept and
+       is held unpacked per head (numerics, Normalized output).
+     - ``top-accuracy_subnormal_v``, ``unit-writeback``, ``unit-model``

@@ -60,14 +60,9 @@ needs every feature and no known data corruption or hang.
      - The error of an output element is the per-token error of its
        probabilities times its cancellation ratio, and the FP32 page sums
        and accumulators round at 2^-24 whatever the probability width. The
-       accuracy tests pass the bound with a worst element of 2.11 BF16 ulp
-       at a ratio of 1.9e5, but an element with a larger ratio can land
-       beyond 4 ulp. An element whose float64 value is exactly zero has an
-       infinite ratio: ``top-numerics_extremes`` (seed 61) has one in its
-       job with subnormal queries, where tiny scores of both signs floor
-       to 0 and -2^-24 and the engine writes -4.7e-11, as the bit-exact
-       model does. The float64 check of that test is on the
-       known-failures list for this element.
+       accuracy tests pass the bound with a worst element of 1.28 BF16 ulp
+       at a ratio of 3.6e5, but an element with a larger ratio can land
+       beyond 4 ulp.
    * - Proofs of the bus masters and the front end have limits
      - The AR side proof runs the issue stage with a reorder buffer of 4
        slots and 2 IDs, so the bound of 32 outstanding bursts and 8 IDs is

@@ -332,11 +332,13 @@ infinities or zeros where float64 attention gives a weighted average.
 
 The error of an output element is the per-token error of its probabilities
 times the cancellation ratio ``sum |p v| / |sum p v|`` of the element. A
-score is exact but for the floor to 2^-24, which moves its probability by
-less than 2^-24.5, and the probability lies within 2^-23.5 of
-``2^(X / 2^24)``. The FP32 page sums and accumulators then add their own
-rounding. The accuracy tests measure the bound on jobs chosen for large
-ratios:
+score is exact but for its rounding to 2^-24, which moves its probability by
+less than 2^-25.5, and the probability lies within 2^-23.5 of
+``2^(X / 2^24)``. A score of either sign below half a step rounds to zero,
+so tokens whose scores differ by less than that get the same probability.
+The FP32 page sums and accumulators then add their own rounding, and the
+output weight adds one rounding to 24 bits at any exponent. The accuracy
+tests measure the bound on jobs chosen for large ratios:
 
 .. list-table::
    :header-rows: 1
@@ -353,18 +355,30 @@ ratios:
      - 0.50 ulp at a ratio of 1.6
    * - ``top-accuracy_gaussian``
      - 14,080
-     - all but one
+     - all
      - none
-     - 2.11 ulp at a ratio of 1.9e5
+     - 1.28 ulp at a ratio of 3.6e5
    * - ``top-accuracy_channel``
      - 25,600
      - all
      - none
-     - 0.50 ulp at a ratio of 3.3
+     - 0.52 ulp at a ratio of 7.3e3
+   * - ``top-accuracy_subnormal_k``
+     - 2,368
+     - all
+     - none
+     - 0.50 ulp at a ratio of 1.8
+   * - ``top-accuracy_tiny_scores``
+     - 1,216
+     - all
+     - none
+     - 0.50 ulp at a ratio of 176
+   * - ``top-accuracy_subnormal_v``
+     - 1,792
+     - all
+     - none
+     - 0.50 ulp at a ratio of 20
 
 An element whose ratio is large enough can still land beyond 4 ulp,
 because the FP32 page sums and accumulators round at 2^-24 whatever the
-probability width. The extreme case is an element whose
-float64 value is exactly zero while its tokens carry scores of both signs
-that are far below 2^-24: the floor gives them probabilities that differ
-in the last bit, and the engine writes a small non-zero value.
+probability width.

@@ -244,6 +244,20 @@ Top-level tests
      - 400 normalized BF16 jobs whose key element 0 is 32 and query element
        0 is 1, so that every score sits near 64 with a spread of a few
        units, as a key cache with one outlier channel gives
+   * - ``top-accuracy_subnormal_k``
+     - a two-token job at ``K_SCALE`` = 2^-149 whose exact output is
+       1 / (1 + e^8), then 16 normalized BF16 jobs at d = 64 and 128, G = 1
+       and 2, with ``K_SCALE`` from 2^-149 to 255 * 2^-149 and queries and
+       keys scaled so that the base-2 scores spread by a few units
+   * - ``top-accuracy_tiny_scores``
+     - a two-token job with scores of +2^-136 and -2^-136 and opposite
+       values, whose exact output is zero, then 8 BF16 and FP8 jobs with
+       subnormal queries of either sign, in which every even value element
+       of an odd token negates the token before it
+   * - ``top-accuracy_subnormal_v``
+     - a two-token job at ``V_SCALE`` = 2^-149 with values of 2^120, whose
+       exact output is 2^-29, then 12 BF16 jobs with ``V_SCALE`` from
+       2^-149 to 255 * 2^-149 and values near 2^100 to 2^110
    * - ``top-split_merge``
      - split on two copies, merges of 1 to 16 records on either copy,
        window masking every score

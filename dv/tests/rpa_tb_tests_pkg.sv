@@ -113,6 +113,7 @@ package rpa_tb_tests_pkg;
   `include "rpa_test_numerics_extremes.svh"
   `include "rpa_test_rules.svh"
   `include "rpa_test_accuracy.svh"
+  `include "rpa_test_accuracy_edges.svh"
 
   function automatic rpa_tb_test create_test(string name, rpa_tb_env env);
     rpa_test_smoke smoke;
@@ -137,6 +138,7 @@ package rpa_tb_tests_pkg;
     rpa_test_numerics_extremes numerics_extremes;
     rpa_test_rules rules;
     rpa_test_accuracy accuracy;
+    rpa_test_accuracy_edges accuracy_edges;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -258,6 +260,18 @@ package rpa_tb_tests_pkg;
       "accuracy_channel": begin
         accuracy = new(env, "channel");
         return accuracy;
+      end
+      "accuracy_subnormal_k": begin
+        accuracy_edges = new(env, "subnormal_k");
+        return accuracy_edges;
+      end
+      "accuracy_tiny_scores": begin
+        accuracy_edges = new(env, "tiny_scores");
+        return accuracy_edges;
+      end
+      "accuracy_subnormal_v": begin
+        accuracy_edges = new(env, "subnormal_v");
+        return accuracy_edges;
       end
       default: return null;
     endcase

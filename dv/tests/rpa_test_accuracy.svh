@@ -36,14 +36,13 @@ localparam int GaussianListed[21] = '{
 // their elements within 2 ulp and put 19 beyond 4 ulp.
 localparam int ChannelRange = 400;
 
-class rpa_test_accuracy extends rpa_tb_test;
-  string family;
+// Generator shared by the accuracy tests
+class rpa_test_accuracy_base extends rpa_tb_test;
   int count;
   bit [63:0] state;
 
-  function new(rpa_tb_env env, string family);
+  function new(rpa_tb_env env);
     super.new(env);
-    this.family = family;
   endfunction
 
   // GENERATOR
@@ -72,18 +71,22 @@ class rpa_test_accuracy extends rpa_tb_test;
     return sum - 6 * (longint'(1) << 32);
   endfunction
 
-  // RNE of value * 2^exp to BF16, subnormals included
-  function automatic bit [15:0] bf16_round(longint value, int exp);
+  // RNE of value * 2^exp to BF16 or FP8 E4M3, subnormals included. FP8
+  // takes the low byte.
+  function automatic bit [15:0] elem_round(longint value, int exp, int fmt);
+    int fraction_bits = fmt == Bf16 ? 7 : 3;
+    int bias = fmt == Bf16 ? 127 : 7;
+    int sign_bit = fmt == Bf16 ? 15 : 7;
     bit sign = value < 0;
     longint magnitude = sign ? -value : value;
     int msb = 0;
     int quantum;
     int drop;
     longint kept;
-    if (magnitude == 0) return {sign, 15'h0};
+    if (magnitude == 0) return 16'(sign) << sign_bit;
     while ((magnitude >> (msb + 1)) != 0) msb++;
-    quantum = msb + exp - 7;
-    if (quantum < -133) quantum = -133;
+    quantum = msb + exp - fraction_bits;
+    if (quantum < 1 - bias - fraction_bits) quantum = 1 - bias - fraction_bits;
     drop = quantum - exp;
     if (drop <= 0) kept = magnitude << -drop;
     else if (drop >= 63) kept = 0;
@@ -95,12 +98,49 @@ class rpa_test_accuracy extends rpa_tb_test;
       half = longint'(1) << (drop - 1);
       if (rest > half || (rest == half && kept[0])) kept++;
     end
-    if (kept >= 256) begin
+    if (kept >= (longint'(2) << fraction_bits)) begin
       kept >>= 1;
       quantum++;
     end
-    if (kept < 128) return {sign, 8'h0, 7'(kept)};
-    return {sign, 8'(quantum + 7 + 127), 7'(kept - 128)};
+    if (kept < (longint'(1) << fraction_bits)) return (16'(sign) << sign_bit) | 16'(kept);
+    return (16'(sign) << sign_bit) | (16'(quantum + fraction_bits + bias) << fraction_bits) |
+        16'(kept - (longint'(1) << fraction_bits));
+  endfunction
+
+  function automatic bit [15:0] bf16_round(longint value, int exp);
+    return elem_round(value, exp, Bf16);
+  endfunction
+
+  // GENERATOR CHECKS
+  // Elements of a BF16 job, as the C++ generator gives them
+  function automatic void expect_elem(rpa_tb_job job, bit value, int token, int elem,
+                                      bit [15:0] expected);
+    longint row = token < 0 ? job.get_addr(REG_Q_LO) : row_addr(job, value, longint'(token));
+    bit [15:0] seen = 16'(tb_mem_read32(row + 2 * elem));
+    if (seen != expected)
+      tb_error($sformatf(
+               "%s: generated element 0x%04h, the recipe gives 0x%04h", job.name, seen, expected));
+  endfunction
+
+  function automatic void expect_tokens(rpa_tb_job job, int tokens, bit [31:0] k_scale);
+    if (job.regs[REG_TOK_END] != tokens || job.regs[REG_K_SCALE] != k_scale)
+      tb_error($sformatf(
+               "%s: %0d tokens and K_SCALE 0x%08h, the recipe gives %0d and 0x%08h",
+               job.name,
+               job.regs[REG_TOK_END],
+               job.regs[REG_K_SCALE],
+               tokens,
+               k_scale
+               ));
+  endfunction
+endclass
+
+class rpa_test_accuracy extends rpa_test_accuracy_base;
+  string family;
+
+  function new(rpa_tb_env env, string family);
+    super.new(env);
+    this.family = family;
   endfunction
 
   // JOBS
@@ -171,28 +211,7 @@ class rpa_test_accuracy extends rpa_tb_test;
   endfunction
 
   // GENERATOR CHECKS
-  // Elements of the first job of each family, as the C++ generator gives them
-  function automatic void expect_elem(rpa_tb_job job, bit value, int token, int elem,
-                                      bit [15:0] expected);
-    longint row = token < 0 ? job.get_addr(REG_Q_LO) : row_addr(job, value, token);
-    bit [15:0] seen = 16'(tb_mem_read32(row + 2 * elem));
-    if (seen != expected)
-      tb_error($sformatf(
-               "%s: generated element 0x%04h, the recipe gives 0x%04h", job.name, seen, expected));
-  endfunction
-
-  function automatic void expect_tokens(rpa_tb_job job, int tokens, bit [31:0] k_scale);
-    if (job.regs[REG_TOK_END] != tokens || job.regs[REG_K_SCALE] != k_scale)
-      tb_error($sformatf(
-               "%s: %0d tokens and K_SCALE 0x%08h, the recipe gives %0d and 0x%08h",
-               job.name,
-               job.regs[REG_TOK_END],
-               job.regs[REG_K_SCALE],
-               tokens,
-               k_scale
-               ));
-  endfunction
-
+  // First job of each family
   function automatic void check_generator(rpa_tb_job job, int index);
     case (family)
       "recipe": begin
