@@ -175,12 +175,13 @@ Results
 -------
 
 ``make synth`` with the settings above gave the figures below on this
-revision. The design has 447,150 standard cells and 81 macros. Areas are
+revision. The design has 448,093 standard cells and 81 macros. Areas are
 from the slow-corner Liberty, in um2, macros excluded. The allocation of
 the total is the requirement, and those of the units are our own split of
-it (48,550 um2 in all). The column "previous" is revision a8038b5, with
-FP32 scores and 22-bit probabilities, and "first version" is the first
-synthesis, before the units were rebuilt for area.
+it (48,550 um2 in all). The column "previous" is revision caf004d, with
+the floor to the score grid and the output weight rounded to FP32, and
+"first version" is the first synthesis, before the units were rebuilt for
+area.
 
 .. list-table::
    :header-rows: 1
@@ -214,55 +215,57 @@ synthesis, before the units were rebuilt for area.
      - 3,179
      - 4,117
    * - ``rpa_score_unit``
-     - 154,184
-     - 16,452
-     - 2,929
+     - 155,278
+     - 16,545
+     - 2,930
      - 17,500
-     - 14,904
+     - 16,452
      - 33,820
    * - ``rpa_softmax``
      - 33,711
      - 3,827
      - 861
      - 3,450
-     - 3,262
+     - 3,827
      - 5,058
    * - ``rpa_value_acc``
-     - 182,649
-     - 19,486
+     - 182,215
+     - 19,453
      - 3,008
      - 18,500
-     - 18,037
+     - 19,486
      - 43,313
    * - ``rpa_merge_wb``
-     - 32,147
-     - 3,385
-     - 584
+     - 32,430
+     - 3,474
+     - 673
      - 3,300
-     - 3,374
+     - 3,385
      - 14,911
    * - total
-     - 447,150
-     - 48,577
-     - 9,498
+     - 448,093
+     - 48,726
+     - 9,588
      - 50,000
-     - 45,004
+     - 48,577
      - 103,577
 
-The design is 1,423 um2 (3%) under the budget. The score unit grew by
-1,548 um2 with its wider alignment and fixed-point scale path, the softmax
-by 565 um2 with the 24-bit probability step, and the value accumulator by
-1,449 um2 with its wider lane products and their carry-select adders. The
-value accumulator (986 um2), the softmax (377 um2) and the merge and
-write-back unit (85 um2) are over their own allocations, and the other
-units are within theirs. Setup at the slow corner, before placement, meets
-the 222 ps margin: the worst data path is +276 ps in the score unit, from
-a second-half flag copy into the carry-save rows of the lanes, whose
+The design is 1,274 um2 (2.5%) under the budget. Against the previous
+revision the score unit grew by 93 um2 with the K_SCALE normalizer and the
+half bit and increment of its two scale paths, and the merge and write-back
+unit by 89 um2 with its per-head weights held unpacked, 89 um2 of
+flip-flops. The value accumulator, whose RTL did not change, came out 33
+um2 smaller. The value accumulator (953 um2), the softmax (377 um2) and the
+merge and write-back unit (174 um2) are over their own allocations, and the
+other units are within theirs. Setup at the slow corner, before placement,
+meets the 222 ps margin: the worst data path is +265 ps in the score unit,
+from a second-half flag copy into the carry-save rows of the lanes, whose
 aligned products are 31 bits wide, and the value accumulator's worst is
-+363 ps, from a probability significand register through the radix-4
-select of a lane product and its carry-select sum into the product
-register. These figures have no wire parasitics, an ideal clock and the 20 ps setup
-uncertainty of the SDC.
++338 ps, from a radix-4 multiple register through the select of a lane
+product and its carry-select sum into the product register. The merge and
+write-back unit's worst is +393 ps, through the weight operand of the
+lanes into their aligned products. These figures have no wire parasitics,
+an ideal clock and the 20 ps setup uncertainty of the SDC.
 
 ``make synth-unit`` gives each unit alone in its wrapper, where every port
 carries the port delays of the SDC. Some worst paths of these runs start
@@ -635,36 +638,36 @@ The ten worst paths with distinct start and end registers, from the
    * - slack
      - depth
      - from, to
-   * - +276
-     - 48
+   * - +265
+     - 47
      - score second-half flag copy to a lane tree row (``rpa_score_lanes.sv``)
-   * - +363
+   * - +338
      - 46
      - value accumulator lane multiple to its product (``rpa_value_front.sv``)
    * - +393
-     - 41
-     - score negative-lane count to the exact sum (``rpa_score_array.sv``)
+     - 42
+     - write-back lane weight operand to its aligned product (``rpa_wb_lanes.sv``)
    * - +420
-     - 40
-     - write-back lane operand to its aligned product (``rpa_wb_lanes.sv``)
-   * - +453
-     - 41
-     - value probability register to a group reference (``rpa_value_front.sv``)
-   * - +486
-     - 46
+     - 45
      - value rounding flag to a leading-zero count (``rpa_value_round.sv``)
-   * - +556
-     - 39
-     - score group exponent maximum to an Emax copy (``rpa_score_array.sv``)
+   * - +421
+     - 42
+     - score negative-lane count to the exact sum (``rpa_score_array.sv``)
+   * - +447
+     - 47
+     - value element register to a group reference (``rpa_value_front.sv``)
    * - +562
      - 46
      - softmax page sum register to its FP32 update (``rpa_fp32_scale_add.sv``)
-   * - +569
-     - 15
-     - score job tag to the row record of the first array stage (``rpa_score_array.sv``)
-   * - +579
+   * - +578
      - 37
-     - value accumulator scale-add operand to its sum (``rpa_fp32_scale_add.sv``)
+     - score group exponent maximum to an Emax copy (``rpa_score_array.sv``)
+   * - +593
+     - 12
+     - softmax output side register to a P tile write mask (``rpa_value_tile.sv``)
+   * - +594
+     - 43
+     - softmax rounding flag to the page sum (``rpa_softmax_sum.sv``)
 
 The front's pack limit path (+223 ps on revision dd813b7) and the group
 reference to an aligned sum (+292 ps there) are no longer among them.
@@ -737,7 +740,7 @@ there. The two radix-4 rows are now added by a carry-select adder: the low
 and the low part's carry out picks one through AND-OR gates. Written as a
 multiplexer, the select was moved into the carry chain by Yosys and the
 single ripple came back (+166 ps in that run). The select costs about 340
-um2 at 128 lanes and took the lane product to +363 ps in ``make synth``
+um2 at 128 lanes and took the lane product to +338 ps in ``make synth``
 and +469 ps in ``make synth-unit UNIT=rpa_value_acc`` at 32 lanes.
 
 Descriptor path

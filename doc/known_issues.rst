@@ -38,13 +38,13 @@ needs every feature and no known data corruption or hang.
        engine and the value accumulator (and the value accumulator's setup
        margin), but needs every layout run again.
    * - Three units over their area allocations
-     - In ``make synth`` the value accumulator has 19,486 um2 against the
+     - In ``make synth`` the value accumulator has 19,453 um2 against the
        18,500 um2 of our own split, the softmax 3,827 against 3,450 and the
-       merge and write-back unit 3,385 against 3,300. The first two grew
+       merge and write-back unit 3,474 against 3,300. The first two grew
        with the 24-bit probability, the value accumulator also with the
        carry-select adders of its lane products, and the third with the
-       skid buffer of the partial link and the job field copies. The design
-       is 48,577 um2 against 50,000.
+       skid buffer of the partial link, the job field copies and the
+       unpacked per-head weights. The design is 48,726 um2 against 50,000.
    * - Gate-level checks are zero-delay on one engine and one seed
      - ``make gate`` runs seven jobs of every kind on the synthesized
        netlist and a reset from an unknown state, both zero-delay without

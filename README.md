@@ -113,10 +113,10 @@ are needed; `.ci/run` installs the Python package.
 | score multipliers busy, FP8, d = 128, G = 8, 4,096 tokens | at least 90% | 96.38% | `make top-perf_mult` |
 | score multipliers busy, FP8, d = 64, G = 8 | none | 88.34% (first version 87.7%) | `make top-perf_mult` |
 | score multipliers and read port busy, BF16, d = 128, G = 8 | none | 92.92% and 93.06% | `make top-perf_mult` |
-| output elements within 2 BF16 ulp of float64 | at least 99.9% | 99.993% in `top-accuracy_gaussian` (one element at 2.11 ulp) and 99.986% in `top-numerics_extremes` (the element below), 100% in every other test | `make top-accuracy_recipe top-accuracy_gaussian top-accuracy_channel top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-error_reset_read top-error_reset_write top-error_reset_irq top-error_reset_descriptor top-bus_edges top-numerics_extremes top-rules` |
-| output elements beyond 4 BF16 ulp | none | not met: one, in `top-numerics_extremes`, whose float64 value is exactly zero (Raipur-ATTN known issues, accuracy bound) | same |
-| standard-cell area, macros excluded | under 50,000 um2 | 48,577 um2 | `make synth` |
-| worst setup slack at the slow corner, before placement | at least 222 ps | +276 ps (score unit lane tree); the value accumulator's worst is +363 ps | `make synth` |
+| output elements within 2 BF16 ulp of float64 | at least 99.9% | 100% in every test; the worst element is 1.28 ulp in `top-accuracy_gaussian` | `make top-accuracy_recipe top-accuracy_gaussian top-accuracy_channel top-accuracy_subnormal_k top-accuracy_tiny_scores top-accuracy_subnormal_v top-random top-split_merge top-online top-stale_staging top-underflow top-modes top-modes_pairs top-error_points top-error_soak top-error_reset_read top-error_reset_write top-error_reset_irq top-error_reset_descriptor top-bus_edges top-numerics_extremes top-rules top-gate` |
+| output elements beyond 4 BF16 ulp | none | none | same |
+| standard-cell area, macros excluded | under 50,000 um2 | 48,726 um2 | `make synth` |
+| worst setup slack at the slow corner, before placement | at least 222 ps | +265 ps (score unit lane tree); the value accumulator's worst is +338 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
 | layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | met: every unit passes, the score unit and the value accumulator at 32 lanes; the front end, the page walker and the merge and write-back unit on a8038b5 and the softmax on 03ce800, with the RTL and settings of this revision (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal-rob` |
