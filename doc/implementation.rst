@@ -272,8 +272,8 @@ carries the port delays of the SDC. Some worst paths of these runs start
 at a port and are slower than in the full design, where the same input
 comes from a register or a macro (218 ps clock to output). The figures
 below are from the RTL and settings of this revision for the score unit,
-the softmax and the value accumulator, and of revision a8038b5, whose RTL
-of the other units is the same. The score unit and the value
+the merge and write-back unit, the softmax and the value accumulator, and
+of revision a8038b5, whose RTL of the other units is the same. The score unit and the value
 accumulator are synthesized at the 32 lanes of their layout wrappers, and
 their full-width figures are those of ``make synth`` above.
 
@@ -302,9 +302,9 @@ their full-width figures are those of ``make synth`` above.
      - +577
    * - ``rpa_score_unit``
      - 32
-     - 58,766
-     - 6,268
-     - +250
+     - 58,836
+     - 6,263
+     - +233 (port), +452 (internal)
    * - ``rpa_softmax``
      - 
      - 33,620
@@ -317,16 +317,20 @@ their full-width figures are those of ``make synth`` above.
      - -73 (port), +469 (internal)
    * - ``rpa_merge_wb``
      - 
-     - 32,245
-     - 3,391
-     - +390
+     - 32,596
+     - 3,484
+     - +369
 
 The value accumulator's worst path at 32 lanes runs from the ``tile_whead``
 input to the write masks of the P tile macros, 512 loads that synthesis
 leaves unbuffered. In the full design the same signal comes from a softmax
-register, and the path is met there. The merge and write-back unit is
-91 um2 over its allocation here, because the two-entry skid buffer of the
-partial link and the job field copies added 353 um2.
+register, and the path is met there. The score unit's worst path at 32
+lanes runs from the ``query_tag`` input to the ``query_ready`` output
+through the wrapper's port delays, and its worst internal path is the
+lane tree path of ``make synth``. The merge and write-back unit is 184 um2
+over its allocation here, because the two-entry skid buffer of the partial
+link, the job field copies and the unpacked per-head weights added 442
+um2.
 
 The score array holds its own registered copies of the format flags, one
 per group of two to four lanes, and of the Emax of each 16-lane block. A

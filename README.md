@@ -127,8 +127,8 @@ are needed; `.ci/run` installs the Python package.
 | descriptor queue count, refusal at 16, no descriptor lost, duplicated or reordered, merge order | proof | unbounded proofs pass, with a bounded check to depth 20 | `make formal-queue` |
 | line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 37 of 38 killed, 1 waived (M26) | `make mutants` |
-| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,710 cycles; Verilator build 974 s, 4.1 GB; run 14 s) | `make gate` |
-| control outputs and registers after a reset from an unknown state, netlist | pass | pass after 132 cycles (Icarus build 176 s, 4.9 GB; run 43 s, 1.7 GB) | `make gate` |
+| FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,710 cycles; Verilator build 561 s, 4.1 GB; run 2 s) | `make gate` |
+| control outputs and registers after a reset from an unknown state, netlist | pass | pass after 132 cycles (Icarus build 66 s, 4.9 GB; run 25 s, 1.7 GB) | `make gate` |
 
 Both busy figures are measured by the testbench from the doorbell to the
 interrupt with a 200-cycle memory and randomly scattered pages, and
