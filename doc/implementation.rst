@@ -997,12 +997,13 @@ Results
 ~~~~~~~
 
 ``make pnr-report`` printed the figures below from the runs of ``make
-pnr-<unit>``. The KV read engine, the score unit and the value
-accumulator were laid out on this revision, and the softmax on revision
-03ce800. The front end, the page walker and the merge and write-back unit
-were laid out on revision a8038b5. The RTL and settings of those four
-units have not changed since. The core area
-and utilization of the merge and write-back unit's run were not kept. Slacks are in ps
+pnr-<unit>``. The score unit and the merge and write-back unit were laid
+out on this revision, the KV read engine and the value accumulator on
+revision caf004d, the softmax on revision 03ce800, and the front end and
+the page walker on revision a8038b5. The RTL and settings of those five
+units have not changed since, and ``make synth-unit`` gives the value
+accumulator and the softmax the same cell counts and areas on this
+revision as on those. Slacks are in ps
 after extraction, areas in um2. The cell count is taken after layout and
 includes tap cells, tie cells and the buffers added by the flow. The clock
 column gives the insertion delay at WC after extraction in ps: minimum,
@@ -1119,19 +1120,19 @@ machine shared with other layouts.
      - 17.0 GB
      - pass
    * - ``rpa_merge_wb``
-     - 38,716
-     - -
-     - -
-     - +153.2
-     - +530.5
-     - +78.2
-     - +34.5
+     - 40,170
+     - 11,037
+     - 45.0%
+     - +191.7
+     - +547.0
+     - +65.9
+     - +22.3
      - 0
      - 0
-     - 182/204/231/220
-     - 5,341
-     - 0.87 h
-     - 9.8 GB
+     - 177/202/225/221
+     - 6,383
+     - 0.89 h
+     - 10.0 GB
      - pass
 
 Every row passes, with the partner latency range of the SDC (150 to 280
@@ -1142,7 +1143,7 @@ needed 4,907 at the 40 ps margin and 10,359 at its 55 ps margin. What is left is
 hold at the outputs of the units with short trees, as described under
 Constraints.
 
-- KV read engine, this revision (RTL as on revision a8038b5), with hold
+- KV read engine, revision caf004d (RTL as on revision a8038b5), with hold
   repaired to 55 ps and up to 40% new buffers. It passes with +13.5 ps of
   BC hold, and setup and WC hold pass as before. Hold repair placed 8,858
   buffers in clock tree synthesis, which ended with its worst hold slack
@@ -1180,11 +1181,15 @@ Constraints.
   stopped in clock tree synthesis at the default cap of 20% new buffers
   (6,976). The second passes with 5,641 hold buffers and +9.8 ps of BC
   hold, against +1.7 ps at the 40 ps margin on the previous RTL.
-- Merge and write-back, revision a8038b5. At the 70 ps hold margin it
-  passes with 5,341 hold buffers and +34.5 ps of BC hold, in 0.87 hours
-  and 9.8 GB. An earlier layout at the 40 ps margin had ended at -3.6 ps
-  of BC hold on four bits of ``acc_adata``, launched by the entries of the
-  partial link's skid buffer and passed through one mux to the port.
+- Merge and write-back, this revision, with the per-head weights held
+  unpacked. At the 70 ps hold margin it passes with 6,383 hold buffers
+  (5,341 on revision a8038b5) and +22.3 ps of BC hold, and WC setup rose
+  from +153.2 to +191.7 ps. Its worst IR drop is 9.3 mV. The run took
+  0.89 hours on three threads, beside the score unit's layout, whose
+  router was stopped while this one routed, and peaked at 10.0 GB. An
+  earlier layout at the 40 ps margin had ended at -3.6 ps of BC hold on
+  four bits of ``acc_adata``, launched by the entries of the partial
+  link's skid buffer and passed through one mux to the port.
 - Value accumulator at 32 lanes. The first run, with setup repaired to
   zero, routed cleanly and met hold at both corners, but ended 3.4 ps
   short of setup at WC on one endpoint. The path runs from a group
@@ -1194,7 +1199,7 @@ Constraints.
   sum register of ``g_pair[0].u_align``; global routing had estimated it
   at -1.2 ps. The second run repaired setup to 30 ps past zero for this
   unit only, on the same placement, and passes at +36.7 ps.
-- Value accumulator at 32 lanes, this revision, with the 24-bit
+- Value accumulator at 32 lanes, revision caf004d, with the 24-bit
   probability and the carry-select lane products. The first run, at the
   40 ps hold margin, routed cleanly (15,926 router violations after the
   first pass, none after the sixth) and met setup at +55.3 ps (WC) and

@@ -153,11 +153,11 @@ and settings are those of this one unless the row says otherwise.
 |---|---|---|---|---|---|---|---|---|
 | command front end | a8038b5 | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
 | page walker | a8038b5 | 15,135 | +544.9 / +960.1 | +54.9 / +9.4 | 162 | 1,492 | pass | `make pnr-rpa_page_walker` |
-| KV read engine | this one | 45,487 | +403.0 / +605.6 | +52.5 / +13.5 | 254 | 10,359 | pass | `make pnr-rpa_kv_reader` |
+| KV read engine | caf004d | 45,487 | +403.0 / +605.6 | +52.5 / +13.5 | 254 | 10,359 | pass | `make pnr-rpa_kv_reader` |
 | score unit, 32 lanes | this one | 63,753 | +88.1 / +449.8 | +60.9 / +8.2 | 207 | 2,356 | pass | `make pnr-rpa_score_unit` |
 | softmax | 03ce800 | 40,516 | +170.9 / +933.9 | +71.9 / +9.8 | 195 | 5,641 | pass | `make pnr-rpa_softmax` |
-| value accumulator, 32 lanes | this one | 58,006 | +75.7 / +443.9 | +63.2 / +17.0 | 204 | 2,539 | pass | `make pnr-rpa_value_acc` |
-| merge and write-back | a8038b5 | 38,716 | +153.2 / +530.5 | +78.2 / +34.5 | 204 | 5,341 | pass | `make pnr-rpa_merge_wb` |
+| value accumulator, 32 lanes | caf004d | 58,006 | +75.7 / +443.9 | +63.2 / +17.0 | 204 | 2,539 | pass | `make pnr-rpa_value_acc` |
+| merge and write-back | this one | 40,170 | +191.7 / +547.0 | +65.9 / +22.3 | 202 | 6,383 | pass | `make pnr-rpa_merge_wb` |
 
 ## Known issues
 
