@@ -1075,19 +1075,19 @@ machine shared with other layouts.
      - 15.5 GB
      - pass
    * - ``rpa_score_unit`` (32 lanes)
-     - 63,753
-     - 22,068
+     - 63,670
+     - 22,060
      - 41.0%
-     - +88.1
-     - +449.8
-     - +60.9
-     - +8.2
+     - +67.9
+     - +470.1
+     - +45.6
+     - +11.0
      - 0
      - 0
-     - 178/207/237/187
-     - 2,356
-     - 2.01 h
-     - 15.8 GB
+     - 174/203/242/180
+     - 1,999
+     - 1.49 h
+     - 15.9 GB
      - pass
    * - ``rpa_softmax``
      - 40,516
@@ -1167,12 +1167,15 @@ Constraints.
   stopped at the resizer's buffer cap (see the settings). The second, from
   the same placement with the cap at 40%, passes with 1,995 hold buffers
   against 1,969 before.
-- Score unit at 32 lanes, this revision, with the fixed-point scale path
-  and the operand flag copies. It has 63,753 cells (55,116 with the FP32
-  score) and ends at +88.1 ps of WC setup, the tightest of the units whose
-  repair aims at zero, and +8.2 ps of BC hold. Its worst IR drop is 17.6
-  mV. The run took 2.01 hours on three threads beside the first steps of
-  the value accumulator's layout, a gate-level build and the test suite.
+- Score unit at 32 lanes, this revision, with the normalized K_SCALE and
+  the rounding of its scale paths. It has 63,670 cells (63,753 on revision
+  caf004d, 55,116 with the FP32 score) and ends at +67.9 ps of WC setup,
+  the tightest of the units whose repair aims at zero (+88.1 ps on
+  caf004d), and +11.0 ps of BC hold. Its worst IR drop is 22.3 mV. The run
+  took 1.49 hours on four threads beside the merge and write-back unit's
+  layout, a gate-level build and the test suite. Its detailed router was
+  stopped for 33 minutes of that time, while the other router ran, to
+  keep both within the 23 GB of the machine, and it peaked at 15.9 GB.
 - Page walker, revision a8038b5. It passes as before, with 2,475 router
   violations after the first pass and none after the fourth, and BC hold
   rose from +6.7 to +9.4 ps.

@@ -26,11 +26,11 @@ needs every feature and no known data corruption or hang.
        so a path from a register to an output port loses 30 to 45 ps of
        hold slack at BC after extraction, and nothing repairs hold after
        detailed routing. The units that pass at a 40 ps repair margin end
-       between +8.2 and +15.6 ps of BC hold, the softmax ends at +9.8 ps at
+       between +9.4 and +15.6 ps of BC hold, the softmax ends at +9.8 ps at
        a 50 ps margin, the KV read engine and the value accumulator at
        +13.5 and +17.0 ps at 55 ps after -6.0 and -2.3 ps at 40 ps, and the
-       merge and write-back unit needed a 70 ps margin after its first
-       layout ended at -3.6 ps. A
+       merge and write-back unit at +22.3 ps at 70 ps after its first
+       layout ended at -3.6 ps at 40 ps. A
        hold repair on the extracted parasitics after routing, which the
        flow does not run, would remove the dependence on the margin. One
        larger hold margin for every unit would also replace the own

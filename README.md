@@ -118,7 +118,7 @@ are needed; `.ci/run` installs the Python package.
 | standard-cell area, macros excluded | under 50,000 um2 | 48,726 um2 | `make synth` |
 | worst setup slack at the slow corner, before placement | at least 222 ps | +265 ps (score unit lane tree); the value accumulator's worst is +338 ps | `make synth` |
 | paths from the descriptor store that leave the front end | none | none of 118 endpoints | `make synth-flat` |
-| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | met: every unit passes, the score unit and the value accumulator at 32 lanes; the front end, the page walker and the merge and write-back unit on a8038b5 and the softmax on 03ce800, with the RTL and settings of this revision (table below) | `make pnr` |
+| layout: routed, no router violation, no negative setup or hold slack at WC and BC, every analysis of the final report run | every unit | met: every unit passes, the score unit and the value accumulator at 32 lanes; the score unit and the merge and write-back unit on this revision, the KV read engine and the value accumulator on caf004d, the softmax on 03ce800 and the front end and the page walker on a8038b5, with the RTL and settings of this revision (table below) | `make pnr` |
 | reorder buffer loses, duplicates or reorders nothing | proof | unbounded proof passes (4 slots, 2 IDs) | `make formal-rob` |
 | staging ring slot ownership and write placement | proof | unbounded proofs pass (full size) | `make formal-stage` |
 | AR channel rules, burst shape, outstanding bound, slot ownership, `rready` | proof | unbounded proofs pass (issue stage with 4 slots and 2 IDs; reset rules on the full reader) | `make formal-ar` |
@@ -154,7 +154,7 @@ and settings are those of this one unless the row says otherwise.
 | command front end | a8038b5 | 10,512 | +340.8 / +545.7 | +65.7 / +15.6 | 164 | 1,995 | pass | `make pnr-rpa_cmd_frontend` |
 | page walker | a8038b5 | 15,135 | +544.9 / +960.1 | +54.9 / +9.4 | 162 | 1,492 | pass | `make pnr-rpa_page_walker` |
 | KV read engine | caf004d | 45,487 | +403.0 / +605.6 | +52.5 / +13.5 | 254 | 10,359 | pass | `make pnr-rpa_kv_reader` |
-| score unit, 32 lanes | this one | 63,753 | +88.1 / +449.8 | +60.9 / +8.2 | 207 | 2,356 | pass | `make pnr-rpa_score_unit` |
+| score unit, 32 lanes | this one | 63,670 | +67.9 / +470.1 | +45.6 / +11.0 | 203 | 1,999 | pass | `make pnr-rpa_score_unit` |
 | softmax | 03ce800 | 40,516 | +170.9 / +933.9 | +71.9 / +9.8 | 195 | 5,641 | pass | `make pnr-rpa_softmax` |
 | value accumulator, 32 lanes | caf004d | 58,006 | +75.7 / +443.9 | +63.2 / +17.0 | 204 | 2,539 | pass | `make pnr-rpa_value_acc` |
 | merge and write-back | this one | 40,170 | +191.7 / +547.0 | +65.9 / +22.3 | 202 | 6,383 | pass | `make pnr-rpa_merge_wb` |
