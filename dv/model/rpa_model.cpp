@@ -602,15 +602,7 @@ uint32_t fp32_recip(uint32_t a) {
   return round_fp32(x.sign, (quotient << 1) | static_cast<u128>(sticky), -65 - x.exp);
 }
 
-uint16_t bf16_from_product(uint32_t acc, uint32_t w) {
-  const Fp32 x = unpack(acc);
-  const Fp32 y = unpack(w);
-  const bool sign = x.sign != y.sign;
-  if (x.nan || y.nan) return kBf16Nan;
-  if ((x.inf && !y.inf && y.sig == 0) || (y.inf && !x.inf && x.sig == 0)) return kBf16Nan;
-  if (x.inf || y.inf) return sign ? 0xff80u : 0x7f80u;
-  return static_cast<uint16_t>(round_binary(sign, u128{uint64_t{x.sig} * y.sig}, x.exp + y.exp, 7));
-}
+uint16_t bf16_from_product(uint32_t acc, uint32_t w) { return bf16_weighted(acc, kFp32One, w); }
 
 Weight weight_product(uint32_t scale, uint32_t recip) {
   const Fp32 x = unpack(scale);
