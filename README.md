@@ -125,7 +125,7 @@ are needed; `.ci/run` installs the Python package.
 | AW, W and B channel rules of the write master, burst order and size, write error flag | proof | unbounded proof passes (shipped widths, k-induction at depth 6) | `make formal-wb` |
 | APB wait state, `PSLVERR` cases, no change without an accepted write, staged descriptor decode | proof | unbounded proof passes (k-induction at depth 8) | `make formal-apb` |
 | descriptor queue count, refusal at 16, no descriptor lost, duplicated or reordered, merge order | proof | unbounded proofs pass, with a bounded check to depth 20 | `make formal-queue` |
-| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.1% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 100.0% and 100.0% after 8 listed exclusions (99.2% and 99.0% before), 94 of 94 cover points hit | `make coverage` |
 | mutants killed | every one, at most 2 waived | 37 of 38 killed, 1 waived (M26) | `make mutants` |
 | FP8, BF16 windowed, partial, merge and read-error jobs on the synthesized netlist, checked against the model | pass | pass (7 jobs, 7,710 cycles; Verilator build 561 s, 4.1 GB; run 2 s) | `make gate` |
 | control outputs and registers after a reset from an unknown state, netlist | pass | pass after 132 cycles (Icarus build 66 s, 4.9 GB; run 25 s, 1.7 GB) | `make gate` |
